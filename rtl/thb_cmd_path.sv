@@ -1,0 +1,52 @@
+module thb_cmd_path
+  import thb_pkg::*;
+#(
+    parameter thb_cfg_t CFG = THB_CFG_DEFAULT,
+    parameter type phy_req_t = thb_phy_req_t,
+    parameter type phy_rsp_t = thb_phy_rsp_t
+) (
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  thb_rcfg_t                                           rcfg,
+    input  logic                                                dram_rst_n,
+    input  logic                                                init_cke,
+    input  thb_row_cand_t [NUM_ROW_CAND-1:0]                    row_cand,
+    input  thb_col_cand_t [NUM_COL_CAND-1:0]                    col_cand,
+    input  logic          [NUM_ROW_CAND-1:0][NUM_SLOTS-1:0]     row_ok,
+    input  logic          [NUM_COL_CAND-1:0][NUM_SLOTS-1:0]     col_ok,
+    input  logic          [NUM_CAND-1:0][NUM_CAND-1:0]          pair_cross,
+    input  logic          [NUM_ROW_CAND-1:0][NUM_COL_CAND-1:0]  pair_same,
+    output logic          [NUM_ROW_CAND-1:0]                    row_issue,
+    output logic          [NUM_COL_CAND-1:0]                    col_issue,
+    output thb_row_slot_t [NUM_SLOTS-1:0]                       issue_row,
+    output thb_col_slot_t [NUM_SLOTS-1:0]                       issue_col,
+    output phy_req_t                                            phy_req,
+    input  phy_rsp_t                                            phy_rsp,
+    input  thb_stg_load_t [NUM_PC-1:0]                          stg_load,
+    output logic          [NUM_PC-1:0][STAGES_PER_PC-1:0]       stg_idle,
+    output logic          [NUM_PC-1:0][STAGES_PER_PC-1:0]       stg_ready,
+    output logic                                                wdb_rd_valid,
+    output logic          [WDB_IDX_WIDTH-1:0]                   wdb_rd_slot,
+    input  logic                                                wdb_rd_ready,
+    input  logic                                                wdb_rd_data_valid,
+    input  thb_wdb_line_t                                       wdb_rd_data,
+    output logic                                                wdb_release_valid,
+    output logic          [WDB_IDX_WIDTH-1:0]                   wdb_release_slot,
+    output thb_rd_line_t  [NUM_PC-1:0]                          rd_line,
+    output logic          [NUM_PC-1:0]                          dec_in_valid,
+    output thb_atom_t     [NUM_PC-1:0]                          dec_in,
+    output thb_dec_tag_t  [NUM_PC-1:0]                          dec_in_tag,
+    input  logic          [NUM_PC-1:0]                          dec_out_valid,
+    input  thb_atom_t     [NUM_PC-1:0]                          dec_out,
+    input  thb_dec_tag_t  [NUM_PC-1:0]                          dec_out_tag,
+    input  logic          [NUM_PC-1:0][CODEWORDS_PER_ATOM-1:0]  dec_out_ce,
+    input  logic          [NUM_PC-1:0][CODEWORDS_PER_ATOM-1:0]  dec_out_ue,
+    output logic          [NUM_PC-1:0][ATOM_WIDTH-1:0]          enc_data,
+    output logic          [NUM_PC-1:0][CODEWORDS_PER_ATOM-1:0]  enc_poison,
+    input  logic          [NUM_PC-1:0][ATOM_CHECK_WIDTH-1:0]    enc_check,
+    output thb_rmw_err_t  [NUM_PC-1:0]                          rmw_err,
+    output logic          [NUM_PC-1:0]                          phy_err,
+    output logic                                                idle
+);
+
+endmodule
