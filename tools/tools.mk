@@ -1,0 +1,13 @@
+# tool commands used by the Makefile; the only place that names them
+
+SIM_RUN       = poppy sim
+SIM_SEED_OPT  = --seed
+SIM_TOP_OPT   = --top
+SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module thb_top
+
+SYNTH         = gatesyn
+SYNTH_LINT    = gatesyn lint --rules chip --no-latches --portable
+SYNTH_LINT_OURS = --ours
+
+EQUIV         = eqcheck
+PNR_EXE       = /usr/local/bin/laypnr
