@@ -3,20 +3,721 @@ module thb_timing
 #(
     parameter thb_cfg_t CFG = THB_CFG_DEFAULT
 ) (
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
-    input  thb_rcfg_t                                                rcfg,
-    input  thb_row_cand_t [NUM_ROW_CAND-1:0]                         row_cand,
-    input  thb_col_cand_t [NUM_COL_CAND-1:0]                         col_cand,
-    output logic          [NUM_ROW_CAND-1:0][NUM_SLOTS-1:0]          row_ok,
-    output logic          [NUM_COL_CAND-1:0][NUM_SLOTS-1:0]          col_ok,
-    output logic          [NUM_CAND-1:0][NUM_CAND-1:0]               pair_cross,
-    output logic          [NUM_ROW_CAND-1:0][NUM_COL_CAND-1:0]       pair_same,
-    input  thb_row_slot_t [NUM_SLOTS-1:0]                            issue_row,
-    input  thb_col_slot_t [NUM_SLOTS-1:0]                            issue_col,
-    output logic          [NUM_PC-1:0][CFG.NUM_BANKS-1:0]            bank_open,
-    output logic          [NUM_PC-1:0][CFG.NUM_BANKS-1:0][CFG.ROW_WIDTH-1:0] bank_row,
-    output logic          [NUM_PC-1:0][CFG.NUM_BANKS-1:0]            act_soon
+    input  logic                                                                   clk,
+    input  logic                                                                   rst_n,
+    input  thb_rcfg_t                                                              rcfg,
+    input  thb_row_cand_t [NUM_ROW_CAND-1:0]                                       row_cand,
+    input  thb_col_cand_t [NUM_COL_CAND-1:0]                                       col_cand,
+    output logic          [NUM_ROW_CAND-1:0][    NUM_SLOTS-1:0]                    row_ok,
+    output logic          [NUM_COL_CAND-1:0][    NUM_SLOTS-1:0]                    col_ok,
+    output logic          [    NUM_CAND-1:0][     NUM_CAND-1:0]                    pair_cross,
+    output logic          [NUM_ROW_CAND-1:0][ NUM_COL_CAND-1:0]                    pair_same,
+    input  thb_row_slot_t [   NUM_SLOTS-1:0]                                       issue_row,
+    input  thb_col_slot_t [   NUM_SLOTS-1:0]                                       issue_col,
+    output logic          [      NUM_PC-1:0][CFG.NUM_BANKS-1:0]                    bank_open,
+    output logic          [      NUM_PC-1:0][CFG.NUM_BANKS-1:0][CFG.ROW_WIDTH-1:0] bank_row,
+    output logic          [      NUM_PC-1:0][CFG.NUM_BANKS-1:0]                    act_soon
 );
+
+  localparam int unsigned NB = CFG.NUM_BANKS;
+  localparam int unsigned RW = CFG.ROW_WIDTH;
+  localparam int unsigned BANK_WIDTH = $clog2(NB);
+  localparam int unsigned CW = LONG_TIMING_WIDTH + 1;
+
+  // The ACT pick reads act_soon two cycles before its candidate register can offer the ACT, so
+  // the horizon is the last slot of the cycle after next.
+  localparam int unsigned SOON_SLOTS = 3 * NUM_SLOTS - 1;
+
+  typedef logic [NUM_SLOTS-1:0][CW-1:0] slot_wait_t;
+
+  // wait left after a command in slot s, counted from slot 0 of the next cycle
+  function automatic slot_wait_t wait_after(input logic [CW-1:0] delay);
+    slot_wait_t result;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      logic [CW-1:0] total;
+      total     = delay + CW'(s);
+      result[s] = (total > CW'(NUM_SLOTS)) ? total - CW'(NUM_SLOTS) : '0;
+    end
+    return result;
+  endfunction
+
+  // the same wait counted from slot 0 of the cycle of the command
+  function automatic slot_wait_t wait_from(input logic [CW-1:0] delay);
+    slot_wait_t result;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      logic [CW-1:0] total;
+      total     = delay + CW'(s);
+      result[s] = (total > CW'(NUM_SLOTS)) ? total : CW'(NUM_SLOTS);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [CW-1:0] larger(input logic [CW-1:0] a, input logic [CW-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // derived delays
+  // These are registered, in two stages, to take the adders off the issue path. They load in every
+  // cycle, reset included, and timing registers change only while the controller is disabled, so the
+  // lag is never seen.
+  logic [CW-1:0] write_recovery;
+  logic [CW-1:0] write_to_read;
+  logic [CW-1:0] read_to_write;
+  logic [CW-1:0] read_done;
+  // the sums take RL, WL, tWR and tWTR straight from rcfg, and tREFI is not needed here
+  // verilator lint_off UNUSEDSIGNAL
+  thb_timing_t   timing;
+  // verilator lint_on UNUSEDSIGNAL
+  slot_wait_t    after_rp;
+  slot_wait_t    until_rp;
+  slot_wait_t    after_rc;
+  slot_wait_t    until_rc;
+  slot_wait_t    after_rfcsb;
+  slot_wait_t    until_rfcsb;
+  slot_wait_t    after_ras;
+  slot_wait_t    until_ras;
+  slot_wait_t    after_rtp;
+  slot_wait_t    until_rtp;
+  slot_wait_t    after_write;
+  slot_wait_t    until_write;
+  slot_wait_t    after_rcd;
+  slot_wait_t    until_rcd;
+  slot_wait_t    after_rrd;
+  slot_wait_t    until_rrd;
+  slot_wait_t    after_rrefd;
+  slot_wait_t    until_rrefd;
+  slot_wait_t    after_faw;
+  slot_wait_t    after_ccd;
+  slot_wait_t    until_ccd;
+  slot_wait_t    after_write_read;
+  slot_wait_t    until_write_read;
+  slot_wait_t    after_read_write;
+  slot_wait_t    until_read_write;
+  slot_wait_t    after_rfc;
+  slot_wait_t    until_rfc;
+  slot_wait_t    after_mrd;
+  slot_wait_t    until_mrd;
+  slot_wait_t    after_xp;
+  slot_wait_t    until_xp;
+  slot_wait_t    after_xs;
+  slot_wait_t    until_xs;
+  slot_wait_t    after_cke;
+  slot_wait_t    until_cke;
+  slot_wait_t    after_read_done;
+  slot_wait_t    until_read_done;
+  logic [CW-1:0] trp;
+  logic [CW-1:0] trp_until;
+
+  always_ff @(posedge clk) begin
+    write_recovery <= CW'(rcfg.timing.wl) + CW'(NUM_SLOTS) + CW'(rcfg.timing.twr);
+    write_to_read <= larger(
+        CW'(rcfg.timing.tccd), CW'(rcfg.timing.wl) + CW'(NUM_SLOTS) + CW'(rcfg.timing.twtr)
+    );
+    read_to_write <= larger(CW'(rcfg.timing.tccd), CW'(rcfg.timing.trtw));
+    read_done <= CW'(rcfg.timing.rl) + CW'(NUM_SLOTS);
+    timing <= rcfg.timing;
+  end
+
+  always_ff @(posedge clk) begin
+    after_rp         <= wait_after(CW'(timing.trp));
+    until_rp         <= wait_from(CW'(timing.trp));
+    after_rc         <= wait_after(CW'(timing.trc));
+    until_rc         <= wait_from(CW'(timing.trc));
+    after_rfcsb      <= wait_after(CW'(timing.trfcsb));
+    until_rfcsb      <= wait_from(CW'(timing.trfcsb));
+    after_ras        <= wait_after(CW'(timing.tras));
+    until_ras        <= wait_from(CW'(timing.tras));
+    after_rtp        <= wait_after(CW'(timing.trtp));
+    until_rtp        <= wait_from(CW'(timing.trtp));
+    after_write      <= wait_after(write_recovery);
+    until_write      <= wait_from(write_recovery);
+    after_rcd        <= wait_after(CW'(timing.trcd));
+    until_rcd        <= wait_from(CW'(timing.trcd));
+    after_rrd        <= wait_after(CW'(timing.trrd));
+    until_rrd        <= wait_from(CW'(timing.trrd));
+    after_rrefd      <= wait_after(CW'(timing.trrefd));
+    until_rrefd      <= wait_from(CW'(timing.trrefd));
+    after_faw        <= wait_after(CW'(timing.tfaw));
+    after_ccd        <= wait_after(CW'(timing.tccd));
+    until_ccd        <= wait_from(CW'(timing.tccd));
+    after_write_read <= wait_after(write_to_read);
+    until_write_read <= wait_from(write_to_read);
+    after_read_write <= wait_after(read_to_write);
+    until_read_write <= wait_from(read_to_write);
+    after_rfc        <= wait_after(CW'(timing.trfc));
+    until_rfc        <= wait_from(CW'(timing.trfc));
+    after_mrd        <= wait_after(CW'(timing.tmrd));
+    until_mrd        <= wait_from(CW'(timing.tmrd));
+    after_xp         <= wait_after(CW'(timing.txp));
+    until_xp         <= wait_from(CW'(timing.txp));
+    after_xs         <= wait_after(CW'(timing.txs));
+    until_xs         <= wait_from(CW'(timing.txs));
+    after_cke        <= wait_after(CW'(timing.tcke));
+    until_cke        <= wait_from(CW'(timing.tcke));
+    after_read_done  <= wait_after(read_done);
+    until_read_done  <= wait_from(read_done);
+    trp              <= CW'(timing.trp);
+    trp_until        <= CW'(timing.trp) + CW'(NUM_SLOTS);
+  end
+
+  // issue decode, once for all banks
+  logic [   NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] act_hit;
+  logic [   NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] close_hit;
+  logic [   NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] refsb_hit;
+  logic [   NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] rd_hit;
+  logic [   NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] wr_hit;
+  logic [   NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] rda_hit;
+  logic [   NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] wra_hit;
+  logic [   NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] act_other_hit;
+  logic [   NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] refsb_other_hit;
+  logic [NUM_SLOTS-1:0][RW-1:0]                act_row;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      act_row[s] = issue_row[s].row[RW-1:0];
+      for (int p = 0; p < NUM_PC; p++) begin
+        logic row_pc;
+        logic col_pc;
+        logic row_prea;
+        row_pc   = issue_row[s].pc == 1'(p);
+        col_pc   = issue_col[s].pc == 1'(p);
+        row_prea = row_pc && (issue_row[s].cmd == ROW_PREA);
+        for (int b = 0; b < NB; b++) begin
+          logic row_here;
+          logic col_here;
+          row_here                 = row_pc && (issue_row[s].bank == MAX_BANK_WIDTH'(b));
+          col_here                 = col_pc && (issue_col[s].bank == MAX_BANK_WIDTH'(b));
+          act_hit[p][b][s]         = row_here && (issue_row[s].cmd == ROW_ACT);
+          close_hit[p][b][s]       = row_prea || (row_here && (issue_row[s].cmd == ROW_PRE));
+          refsb_hit[p][b][s]       = row_here && (issue_row[s].cmd == ROW_REFSB);
+          act_other_hit[p][b][s]   = row_pc && !row_here && (issue_row[s].cmd == ROW_ACT);
+          refsb_other_hit[p][b][s] = row_pc && !row_here && (issue_row[s].cmd == ROW_REFSB);
+          rd_hit[p][b][s]          = col_here && (issue_col[s].cmd == COL_RD);
+          wr_hit[p][b][s]          = col_here && (issue_col[s].cmd == COL_WR);
+          rda_hit[p][b][s]         = col_here && (issue_col[s].cmd == COL_RDA);
+          wra_hit[p][b][s]         = col_here && (issue_col[s].cmd == COL_WRA);
+        end
+      end
+    end
+  end
+
+  // bank state
+  logic [NUM_PC-1:0][NB-1:0][  NUM_SLOTS:0] bank_rc_ok;
+  logic [NUM_PC-1:0][NB-1:0][  NUM_SLOTS:0] bank_rp_ok;
+  logic [NUM_PC-1:0][NB-1:0][  NUM_SLOTS:0] bank_rfcsb_ok;
+  logic [NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_ras_ok;
+  logic [NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_column_pre_ok;
+  logic [NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_rcd_ok;
+  logic [NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_act_spacing_ok;
+  logic [NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_refsb_spacing_ok;
+  logic [NUM_PC-1:0][NB-1:0][       CW-1:0] bank_rc_wait;
+  logic [NUM_PC-1:0][NB-1:0][       CW-1:0] bank_rp_wait;
+  logic [NUM_PC-1:0][NB-1:0][       CW-1:0] bank_rfcsb_wait;
+  logic [NUM_PC-1:0][NB-1:0][       CW-1:0] bank_ras_wait;
+  logic [NUM_PC-1:0][NB-1:0][       CW-1:0] bank_column_pre_wait;
+  logic [NUM_PC-1:0][NB-1:0][       CW-1:0] bank_rcd_wait;
+  logic [NUM_PC-1:0][NB-1:0][       CW-1:0] bank_act_spacing_wait;
+  logic [NUM_PC-1:0][NB-1:0][       CW-1:0] bank_refsb_spacing_wait;
+
+  for (genvar p = 0; p < NUM_PC; p++) begin : g_pc_banks
+    for (genvar b = 0; b < NB; b++) begin : g_bank
+      thb_timing_bank #(
+          .CFG       (CFG),
+          .WIDTH     (CW),
+          .SOON_SLOTS(SOON_SLOTS)
+      ) u_bank (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .act_hit           (act_hit[p][b]),
+          .close_hit         (close_hit[p][b]),
+          .refsb_hit         (refsb_hit[p][b]),
+          .rd_hit            (rd_hit[p][b]),
+          .wr_hit            (wr_hit[p][b]),
+          .rda_hit           (rda_hit[p][b]),
+          .wra_hit           (wra_hit[p][b]),
+          .act_other_hit     (act_other_hit[p][b]),
+          .refsb_other_hit   (refsb_other_hit[p][b]),
+          .act_row           (act_row),
+          .after_rp          (after_rp),
+          .after_rc          (after_rc),
+          .after_rfcsb       (after_rfcsb),
+          .after_ras         (after_ras),
+          .after_rtp         (after_rtp),
+          .after_write       (after_write),
+          .after_rcd         (after_rcd),
+          .after_rrd         (after_rrd),
+          .after_rrefd       (after_rrefd),
+          .until_rp          (until_rp),
+          .until_rc          (until_rc),
+          .until_rfcsb       (until_rfcsb),
+          .until_ras         (until_ras),
+          .until_rtp         (until_rtp),
+          .until_write       (until_write),
+          .until_rcd         (until_rcd),
+          .until_rrd         (until_rrd),
+          .until_rrefd       (until_rrefd),
+          .trp               (trp),
+          .trp_until         (trp_until),
+          .open              (bank_open[p][b]),
+          .row               (bank_row[p][b]),
+          .rc_ok             (bank_rc_ok[p][b]),
+          .rp_ok             (bank_rp_ok[p][b]),
+          .rfcsb_ok          (bank_rfcsb_ok[p][b]),
+          .ras_ok            (bank_ras_ok[p][b]),
+          .column_pre_ok     (bank_column_pre_ok[p][b]),
+          .rcd_ok            (bank_rcd_ok[p][b]),
+          .act_spacing_ok    (bank_act_spacing_ok[p][b]),
+          .refsb_spacing_ok  (bank_refsb_spacing_ok[p][b]),
+          .rc_wait           (bank_rc_wait[p][b]),
+          .rp_wait           (bank_rp_wait[p][b]),
+          .rfcsb_wait        (bank_rfcsb_wait[p][b]),
+          .ras_wait          (bank_ras_wait[p][b]),
+          .column_pre_wait   (bank_column_pre_wait[p][b]),
+          .rcd_wait          (bank_rcd_wait[p][b]),
+          .act_spacing_wait  (bank_act_spacing_wait[p][b]),
+          .refsb_spacing_wait(bank_refsb_spacing_wait[p][b])
+      );
+    end
+  end
+
+  // pseudo-channel state
+  logic [NUM_PC-1:0][NUM_SLOTS-1:0] pc_faw_ok;
+  logic [NUM_PC-1:0][NUM_SLOTS-1:0] pc_read_ok;
+  logic [NUM_PC-1:0][NUM_SLOTS-1:0] pc_write_ok;
+  logic [NUM_PC-1:0][  NUM_SLOTS:0] pc_ref_ok;
+  logic [NUM_PC-1:0][       CW-1:0] pc_faw_wait;
+  logic [NUM_PC-1:0][       CW-1:0] pc_read_wait;
+  logic [NUM_PC-1:0][       CW-1:0] pc_write_wait;
+  logic [NUM_PC-1:0][       CW-1:0] pc_ref_wait;
+
+  for (genvar p = 0; p < NUM_PC; p++) begin : g_pc
+    thb_timing_pc #(
+        .PC        (p),
+        .WIDTH     (CW),
+        .SOON_SLOTS(SOON_SLOTS)
+    ) u_pc (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .issue_row       (issue_row),
+        .issue_col       (issue_col),
+        .after_faw       (after_faw),
+        .after_ccd       (after_ccd),
+        .after_write_read(after_write_read),
+        .after_read_write(after_read_write),
+        .after_rfc       (after_rfc),
+        .until_ccd       (until_ccd),
+        .until_write_read(until_write_read),
+        .until_read_write(until_read_write),
+        .until_rfc       (until_rfc),
+        .faw_ok          (pc_faw_ok[p]),
+        .read_ok         (pc_read_ok[p]),
+        .write_ok        (pc_write_ok[p]),
+        .ref_ok          (pc_ref_ok[p]),
+        .faw_wait        (pc_faw_wait[p]),
+        .read_wait       (pc_read_wait[p]),
+        .write_wait      (pc_write_wait[p]),
+        .ref_wait        (pc_ref_wait[p])
+    );
+  end
+
+  // channel state
+  logic       [NUM_SLOTS-1:0] mrs_hit;
+  logic       [NUM_SLOTS-1:0] pdx_hit;
+  logic       [NUM_SLOTS-1:0] srx_hit;
+  logic       [NUM_SLOTS-1:0] entry_hit;
+  logic       [NUM_SLOTS-1:0] read_any_hit;
+  logic       [NUM_SLOTS-1:0] write_any_hit;
+  logic       [NUM_SLOTS-1:0] chan_ok;
+  logic       [  NUM_SLOTS:0] power_ok;
+  logic       [NUM_SLOTS-1:0] mode_ok;
+  logic       [NUM_SLOTS-1:0] entry_ok;
+  logic       [       CW-1:0] power_wait;
+  logic       [       CW-1:0] mode_wait;
+  logic       [       CW-1:0] entry_wait;
+  thb_power_e                 power;
+  thb_power_e                 power_next;
+  logic                       row_busy;
+
+  always_comb begin
+    power_next = power;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      mrs_hit[s]       = issue_col[s].cmd == COL_MRS;
+      pdx_hit[s]       = issue_row[s].cmd == ROW_PDX;
+      srx_hit[s]       = issue_row[s].cmd == ROW_SRX;
+      entry_hit[s]     = (issue_row[s].cmd == ROW_PDE) || (issue_row[s].cmd == ROW_SRE);
+      read_any_hit[s]  = (issue_col[s].cmd == COL_RD) || (issue_col[s].cmd == COL_RDA);
+      write_any_hit[s] = (issue_col[s].cmd == COL_WR) || (issue_col[s].cmd == COL_WRA);
+      case (issue_row[s].cmd)
+        ROW_PDE: power_next = PWR_POWER_DOWN;
+        ROW_SRE: power_next = PWR_SELF_REF;
+        ROW_PDX, ROW_SRX: power_next = PWR_ACTIVE;
+        default: ;
+      endcase
+    end
+  end
+
+  // power-state exits, tXP and tXS before anything and tCKE before the exit itself
+  thb_timing_counter #(
+      .WIDTH      (CW),
+      .NUM_OPTIONS(3 * NUM_SLOTS),
+      .NUM_LIMITS (NUM_SLOTS + 1),
+      .SOON_SLOTS (SOON_SLOTS)
+  ) u_power (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .option_wait ({after_cke, after_xs, after_xp}),
+      .option_until({until_cke, until_xs, until_xp}),
+      .option_hit  ({entry_hit, srx_hit, pdx_hit}),
+      .wait_slots  (power_wait),
+      .ok          (power_ok)
+  );
+
+  // tMRD before anything
+  thb_timing_counter #(
+      .WIDTH      (CW),
+      .NUM_OPTIONS(NUM_SLOTS),
+      .NUM_LIMITS (NUM_SLOTS),
+      .SOON_SLOTS (SOON_SLOTS)
+  ) u_mode (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .option_wait (after_mrd),
+      .option_until(until_mrd),
+      .option_hit  (mrs_hit),
+      .wait_slots  (mode_wait),
+      .ok          (mode_ok)
+  );
+
+  assign chan_ok = power_ok[NUM_SLOTS-1:0] & mode_ok;
+
+  // read data and write recovery done before PDE and SRE
+  // Both pseudo-channels can place a column command in one cycle, so the pairs are options of their
+  // own, each holding the later of its two waits.
+  localparam int unsigned ENTRY_OPTIONS = 8;
+
+  logic [ENTRY_OPTIONS-1:0][CW-1:0] entry_option_wait;
+  logic [ENTRY_OPTIONS-1:0][CW-1:0] entry_option_until;
+  logic [ENTRY_OPTIONS-1:0]         entry_option_hit;
+
+  always_comb begin
+    logic [NUM_SLOTS-1:0] read_only;
+    logic [NUM_SLOTS-1:0] write_only;
+    logic [NUM_SLOTS-1:0] column_any;
+    column_any = read_any_hit | write_any_hit;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      read_only[s]  = read_any_hit[s] && !column_any[NUM_SLOTS-1-s];
+      write_only[s] = write_any_hit[s] && !column_any[NUM_SLOTS-1-s];
+    end
+    entry_option_wait = {
+      larger(after_write[0], after_write[1]),
+      larger(after_write[0], after_read_done[1]),
+      larger(after_read_done[0], after_write[1]),
+      larger(after_read_done[0], after_read_done[1]),
+      after_write,
+      after_read_done
+    };
+    entry_option_until = {
+      larger(until_write[0], until_write[1]),
+      larger(until_write[0], until_read_done[1]),
+      larger(until_read_done[0], until_write[1]),
+      larger(until_read_done[0], until_read_done[1]),
+      until_write,
+      until_read_done
+    };
+    entry_option_hit = {
+      write_any_hit[0] && write_any_hit[1],
+      write_any_hit[0] && read_any_hit[1],
+      read_any_hit[0] && write_any_hit[1],
+      read_any_hit[0] && read_any_hit[1],
+      write_only,
+      read_only
+    };
+  end
+
+  thb_timing_counter #(
+      .WIDTH      (CW),
+      .NUM_OPTIONS(ENTRY_OPTIONS),
+      .NUM_LIMITS (NUM_SLOTS),
+      .SOON_SLOTS (SOON_SLOTS)
+  ) u_entry (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .option_wait (entry_option_wait),
+      .option_until(entry_option_until),
+      .option_hit  (entry_option_hit),
+      .wait_slots  (entry_wait),
+      .ok          (entry_ok)
+  );
+
+  // an ACT in slot 1 also holds row slot 0 of the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power    <= PWR_ACTIVE;
+      row_busy <= 1'b0;
+    end else begin
+      power    <= power_next;
+      row_busy <= issue_row[NUM_SLOTS-1].cmd == ROW_ACT;
+    end
+  end
+
+  // whole-PC and whole-channel readiness
+  logic [NUM_PC-1:0][NUM_SLOTS-1:0] pc_closed_ok;
+  logic [NUM_PC-1:0][NUM_SLOTS-1:0] pc_refreshed_ok;
+  logic [NUM_PC-1:0][NUM_SLOTS-1:0] pc_pre_ok;
+  logic                             active;
+
+  assign active = power == PWR_ACTIVE;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int p = 0; p < NUM_PC; p++) begin
+        pc_closed_ok[p][s]    = 1'b1;
+        pc_refreshed_ok[p][s] = 1'b1;
+        pc_pre_ok[p][s]       = 1'b1;
+        for (int b = 0; b < NB; b++) begin
+          pc_closed_ok[p][s] = pc_closed_ok[p][s] && !bank_open[p][b] && bank_rp_ok[p][b][s];
+          pc_refreshed_ok[p][s] = pc_refreshed_ok[p][s] && bank_rfcsb_ok[p][b][s];
+          pc_pre_ok[p][s] = pc_pre_ok[p][s] && bank_ras_ok[p][b][s] && bank_column_pre_ok[p][b][s];
+        end
+      end
+    end
+  end
+
+  // row candidates
+  always_comb begin
+    for (int i = 0; i < NUM_ROW_CAND; i++) begin
+      logic                  pc;
+      logic [BANK_WIDTH-1:0] b;
+      logic                  in_range;
+      pc       = row_cand[i].pc;
+      b        = row_cand[i].bank[BANK_WIDTH-1:0];
+      in_range = 32'(row_cand[i].bank) < NB;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        logic channel_free;
+        logic pc_free;
+        logic bank_idle;
+        logic legal;
+        channel_free = chan_ok[s] && ((s != 0) || !row_busy);
+        pc_free = active && channel_free && pc_ref_ok[pc][s];
+        bank_idle    = in_range && !bank_open[pc][b] && bank_rp_ok[pc][b][s] && bank_rfcsb_ok[pc][b][s];
+        case (row_cand[i].cmd)
+          ROW_ACT:
+          legal = pc_free && bank_idle && bank_rc_ok[pc][b][s] && bank_act_spacing_ok[pc][b][s]
+                && pc_faw_ok[pc][s];
+          ROW_PRE:
+          legal = pc_free && in_range && bank_ras_ok[pc][b][s] && bank_column_pre_ok[pc][b][s];
+          ROW_PREA: legal = pc_free && pc_pre_ok[pc][s];
+          ROW_REFSB: legal = pc_free && bank_idle && bank_refsb_spacing_ok[pc][b][s];
+          ROW_REF: legal = pc_free && pc_closed_ok[pc][s] && pc_refreshed_ok[pc][s];
+          ROW_PDE: legal = active && channel_free && entry_ok[s];
+          ROW_SRE:
+          legal = active && channel_free && entry_ok[s] && pc_ref_ok[0][s] && pc_ref_ok[1][s]
+                && pc_closed_ok[0][s] && pc_closed_ok[1][s] && pc_refreshed_ok[0][s]
+                && pc_refreshed_ok[1][s];
+          ROW_PDX: legal = (power == PWR_POWER_DOWN) && channel_free;
+          ROW_SRX: legal = (power == PWR_SELF_REF) && channel_free;
+          default: legal = 1'b0;
+        endcase
+        row_ok[i][s] = row_cand[i].valid && legal;
+      end
+    end
+  end
+
+  // column candidates
+  always_comb begin
+    for (int j = 0; j < NUM_COL_CAND; j++) begin
+      logic                  pc;
+      logic [BANK_WIDTH-1:0] b;
+      logic                  hit;
+      pc = col_cand[j].pc;
+      b = col_cand[j].bank[BANK_WIDTH-1:0];
+      hit = (32'(col_cand[j].bank) < NB) && bank_open[pc][b]
+          && (bank_row[pc][b] == col_cand[j].row[RW-1:0]);
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        logic access_free;
+        logic legal;
+        access_free = active && chan_ok[s] && pc_ref_ok[pc][s] && hit && bank_rcd_ok[pc][b][s];
+        case (col_cand[j].cmd)
+          COL_RD, COL_RDA: legal = access_free && pc_read_ok[pc][s];
+          COL_WR, COL_WRA: legal = access_free && pc_write_ok[pc][s];
+          COL_MRS: legal = active && chan_ok[s] && pc_closed_ok[0][s] && pc_closed_ok[1][s];
+          default: legal = 1'b0;
+        endcase
+        col_ok[j][s] = col_cand[j].valid && legal;
+      end
+    end
+  end
+
+  // slot pairs
+  thb_timing_pairs u_pairs (
+      .row_cand  (row_cand),
+      .col_cand  (col_cand),
+      .pair_cross(pair_cross),
+      .pair_same (pair_same)
+  );
+
+  // ACT outlook for the schedulers
+  always_comb begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      for (int b = 0; b < NB; b++) begin
+        act_soon[p][b] = active && power_ok[NUM_SLOTS] && pc_ref_ok[p][NUM_SLOTS] && !bank_open[p][b]
+                       && bank_rc_ok[p][b][NUM_SLOTS] && bank_rp_ok[p][b][NUM_SLOTS]
+                       && bank_rfcsb_ok[p][b][NUM_SLOTS];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // assertions sample rst_n on the clock, the flops use it asynchronously
+  // verilator lint_off SYNCASYNCNET
+  logic       [   NUM_SLOTS-1:0]                        ref_row_legal;
+  logic       [   NUM_SLOTS-1:0]                        ref_col_legal;
+  logic       [   NUM_SLOTS-1:0]                        ref_faw_legal;
+  logic       [   NUM_SLOTS-1:0]                        ref_row_match;
+  logic       [NUM_ROW_CAND-1:0][NUM_SLOTS-1:0]         ref_row_cand_legal;
+  logic       [NUM_COL_CAND-1:0][NUM_SLOTS-1:0]         ref_col_cand_legal;
+  logic       [      NUM_PC-1:0][       NB-1:0]         ref_open;
+  logic       [      NUM_PC-1:0][       NB-1:0][RW-1:0] ref_row;
+  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_rc_wait;
+  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_rp_wait;
+  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_rfcsb_wait;
+  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_ras_wait;
+  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_column_pre_wait;
+  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_rcd_wait;
+  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_act_spacing_wait;
+  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_refsb_spacing_wait;
+  logic       [      NUM_PC-1:0][       CW-1:0]         ref_pc_faw_wait;
+  logic       [      NUM_PC-1:0][       CW-1:0]         ref_pc_read_wait;
+  logic       [      NUM_PC-1:0][       CW-1:0]         ref_pc_write_wait;
+  logic       [      NUM_PC-1:0][       CW-1:0]         ref_pc_ref_wait;
+  logic       [          CW-1:0]                        ref_power_wait;
+  logic       [          CW-1:0]                        ref_mode_wait;
+  logic       [          CW-1:0]                        ref_entry_wait;
+  thb_power_e                                           ref_power;
+  logic                                                 timing_legal;
+
+  thb_timing_ref #(
+      .CFG  (CFG),
+      .WIDTH(CW)
+  ) u_ref (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rcfg                   (rcfg),
+      .row_cand               (row_cand),
+      .col_cand               (col_cand),
+      .issue_row              (issue_row),
+      .issue_col              (issue_col),
+      .row_legal              (ref_row_legal),
+      .col_legal              (ref_col_legal),
+      .faw_legal              (ref_faw_legal),
+      .row_cand_legal         (ref_row_cand_legal),
+      .col_cand_legal         (ref_col_cand_legal),
+      .open                   (ref_open),
+      .row                    (ref_row),
+      .bank_rc_wait           (ref_bank_rc_wait),
+      .bank_rp_wait           (ref_bank_rp_wait),
+      .bank_rfcsb_wait        (ref_bank_rfcsb_wait),
+      .bank_ras_wait          (ref_bank_ras_wait),
+      .bank_column_pre_wait   (ref_bank_column_pre_wait),
+      .bank_rcd_wait          (ref_bank_rcd_wait),
+      .bank_act_spacing_wait  (ref_bank_act_spacing_wait),
+      .bank_refsb_spacing_wait(ref_bank_refsb_spacing_wait),
+      .pc_faw_wait            (ref_pc_faw_wait),
+      .pc_read_wait           (ref_pc_read_wait),
+      .pc_write_wait          (ref_pc_write_wait),
+      .pc_ref_wait            (ref_pc_ref_wait),
+      .power_wait             (ref_power_wait),
+      .mode_wait              (ref_mode_wait),
+      .entry_wait             (ref_entry_wait),
+      .power                  (ref_power)
+  );
+
+  // an issued column command carries no row, so its row is taken from the matching candidate
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      ref_row_match[s] = 1'b0;
+      for (int j = 0; j < NUM_COL_CAND; j++) begin
+        if (col_cand[j].valid && (col_cand[j].cmd == issue_col[s].cmd)
+            && (col_cand[j].pc == issue_col[s].pc) && (col_cand[j].bank == issue_col[s].bank)
+            && (col_cand[j].col == issue_col[s].col) && (32'(issue_col[s].bank) < NB)
+            && ref_open[issue_col[s].pc][issue_col[s].bank[BANK_WIDTH-1:0]]
+            && (ref_row[issue_col[s].pc][issue_col[s].bank[BANK_WIDTH-1:0]]
+                == col_cand[j].row[RW-1:0])) begin
+          ref_row_match[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign timing_legal = (rcfg.timing.trcd >= 2) && (rcfg.timing.trp >= 2) && (rcfg.timing.tras >= 2)
+                      && (rcfg.timing.trc >= 2) && (rcfg.timing.trrd >= 2) && (rcfg.timing.tfaw >= 2)
+                      && (rcfg.timing.tccd >= 2) && (rcfg.timing.twtr >= 2) && (rcfg.timing.trtw >= 2)
+                      && (rcfg.timing.twr >= 2) && (rcfg.timing.trtp >= 2) && (rcfg.timing.wl >= 2)
+                      && (rcfg.timing.rl >= 2) && (rcfg.timing.trrefd >= 2) && (rcfg.timing.txp >= 2)
+                      && (rcfg.timing.tcke >= 2) && (rcfg.timing.tmrd >= 2) && (rcfg.timing.trfc >= 2)
+                      && (rcfg.timing.trfcsb >= 2) && (rcfg.timing.txs >= 2);
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_issue_check
+    a_row_issue_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue_row[s].cmd != ROW_NOP |-> ref_row_legal[s])
+    else $error("illegal %s in slot %0d", issue_row[s].cmd.name(), s);
+
+    a_col_issue_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue_col[s].cmd != COL_NOP |-> ref_col_legal[s])
+    else $error("illegal %s in slot %0d", issue_col[s].cmd.name(), s);
+
+    a_four_act_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue_row[s].cmd == ROW_ACT |-> ref_faw_legal[s]);
+
+    a_column_open_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue_col[s].cmd inside {COL_RD, COL_RDA, COL_WR, COL_WRA} |-> ref_row_match[s]);
+
+    a_timing_minimum :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (issue_row[s].cmd != ROW_NOP) || (issue_col[s].cmd != COL_NOP) |-> timing_legal);
+
+    for (genvar i = 0; i < NUM_ROW_CAND; i++) begin : g_row
+      a_row_ok_safe :
+      assert property (@(posedge clk) disable iff (!rst_n) row_ok[i][s] |-> ref_row_cand_legal[i][s]);
+    end
+
+    for (genvar j = 0; j < NUM_COL_CAND; j++) begin : g_col
+      a_col_ok_safe :
+      assert property (@(posedge clk) disable iff (!rst_n) col_ok[j][s] |-> ref_col_cand_legal[j][s]);
+    end
+  end
+
+  a_bank_state :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_open == ref_open);
+
+  a_row_bus :
+  assert property (@(posedge clk) disable iff (!rst_n) row_busy |-> issue_row[0].cmd == ROW_NOP);
+
+  a_bank_counters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_rc_wait == ref_bank_rc_wait) &&
+      (bank_rp_wait == ref_bank_rp_wait) &&
+      (bank_rfcsb_wait == ref_bank_rfcsb_wait) &&
+      (bank_ras_wait == ref_bank_ras_wait) &&
+      (bank_column_pre_wait == ref_bank_column_pre_wait) &&
+      (bank_rcd_wait == ref_bank_rcd_wait) &&
+      (bank_act_spacing_wait == ref_bank_act_spacing_wait) &&
+      (bank_refsb_spacing_wait == ref_bank_refsb_spacing_wait));
+
+  a_pc_counters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pc_faw_wait == ref_pc_faw_wait) && (pc_read_wait == ref_pc_read_wait)
+      && (pc_write_wait == ref_pc_write_wait) && (pc_ref_wait == ref_pc_ref_wait));
+
+  a_channel_counters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (power_wait == ref_power_wait) && (mode_wait == ref_mode_wait)
+      && (entry_wait == ref_entry_wait) && (power == ref_power));
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

@@ -1,0 +1,264 @@
+module thb_timing_bank
+  import thb_pkg::*;
+#(
+    parameter thb_cfg_t    CFG        = THB_CFG_DEFAULT,
+    parameter int unsigned WIDTH      = LONG_TIMING_WIDTH + 1,
+    parameter int unsigned SOON_SLOTS = 5
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic [    NUM_SLOTS-1:0]                    act_hit,
+    input  logic [    NUM_SLOTS-1:0]                    close_hit,
+    input  logic [    NUM_SLOTS-1:0]                    refsb_hit,
+    input  logic [    NUM_SLOTS-1:0]                    rd_hit,
+    input  logic [    NUM_SLOTS-1:0]                    wr_hit,
+    input  logic [    NUM_SLOTS-1:0]                    rda_hit,
+    input  logic [    NUM_SLOTS-1:0]                    wra_hit,
+    input  logic [    NUM_SLOTS-1:0]                    act_other_hit,
+    input  logic [    NUM_SLOTS-1:0]                    refsb_other_hit,
+    input  logic [    NUM_SLOTS-1:0][CFG.ROW_WIDTH-1:0] act_row,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] after_rp,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] after_rc,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] after_rfcsb,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] after_ras,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] after_rtp,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] after_write,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] after_rcd,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] after_rrd,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] after_rrefd,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] until_rp,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] until_rc,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] until_rfcsb,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] until_ras,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] until_rtp,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] until_write,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] until_rcd,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] until_rrd,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] until_rrefd,
+    input  logic [        WIDTH-1:0]                    trp,
+    input  logic [        WIDTH-1:0]                    trp_until,
+    output logic                                        open,
+    output logic [CFG.ROW_WIDTH-1:0]                    row,
+    output logic [      NUM_SLOTS:0]                    rc_ok,
+    output logic [      NUM_SLOTS:0]                    rp_ok,
+    output logic [      NUM_SLOTS:0]                    rfcsb_ok,
+    output logic [    NUM_SLOTS-1:0]                    ras_ok,
+    output logic [    NUM_SLOTS-1:0]                    column_pre_ok,
+    output logic [    NUM_SLOTS-1:0]                    rcd_ok,
+    output logic [    NUM_SLOTS-1:0]                    act_spacing_ok,
+    output logic [    NUM_SLOTS-1:0]                    refsb_spacing_ok,
+    output logic [        WIDTH-1:0]                    rc_wait,
+    output logic [        WIDTH-1:0]                    rp_wait,
+    output logic [        WIDTH-1:0]                    rfcsb_wait,
+    output logic [        WIDTH-1:0]                    ras_wait,
+    output logic [        WIDTH-1:0]                    column_pre_wait,
+    output logic [        WIDTH-1:0]                    rcd_wait,
+    output logic [        WIDTH-1:0]                    act_spacing_wait,
+    output logic [        WIDTH-1:0]                    refsb_spacing_wait
+);
+
+  localparam int unsigned RP_OPTIONS = 3 * NUM_SLOTS;
+
+  logic [    NUM_SLOTS-1:0]            open_before;
+  logic [    NUM_SLOTS-1:0]            precharge_hit;
+  logic                                open_next;
+  logic [CFG.ROW_WIDTH-1:0]            row_next;
+
+  logic [        WIDTH-1:0]            ras_step;
+  logic [    NUM_SLOTS-1:0][WIDTH-1:0] read_precharge;
+  logic [    NUM_SLOTS-1:0][WIDTH-1:0] write_precharge;
+  logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_rda;
+  logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_wra;
+  logic [    NUM_SLOTS-1:0][WIDTH-1:0] until_rda;
+  logic [    NUM_SLOTS-1:0][WIDTH-1:0] until_wra;
+
+  // open row, slot 0 before slot 1
+  always_comb begin
+    open_next = open;
+    row_next  = row;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      open_before[s] = open_next;
+      if (act_hit[s]) begin
+        open_next = 1'b1;
+        row_next  = act_row[s];
+      end else if (close_hit[s] || rda_hit[s] || wra_hit[s]) begin
+        open_next = 1'b0;
+      end
+    end
+  end
+
+  // A PRE or PREA to a bank that is already closed has no effect, so only a precharge that finds
+  // the bank open starts tRP. tRAS keeps a precharge out of slot 1 after an ACT in slot 0.
+  assign precharge_hit[0] = close_hit[0] && open;
+  assign precharge_hit[1] = close_hit[1] && open && !(close_hit[0] || rda_hit[0] || wra_hit[0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open <= 1'b0;
+      row  <= '0;
+    end else begin
+      open <= open_next;
+      row  <= row_next;
+    end
+  end
+
+  // auto-precharge at max(T + tRTP or T + WL + 2 + tWR, ACT + tRAS), then tRP
+  assign ras_step = (ras_wait > WIDTH'(NUM_SLOTS)) ? ras_wait - WIDTH'(NUM_SLOTS) : '0;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      read_precharge[s]  = (ras_wait > until_rtp[s]) ? ras_step : after_rtp[s];
+      write_precharge[s] = (ras_wait > until_write[s]) ? ras_step : after_write[s];
+      after_rda[s]       = read_precharge[s] + trp;
+      after_wra[s]       = write_precharge[s] + trp;
+      until_rda[s]       = read_precharge[s] + trp_until;
+      until_wra[s]       = write_precharge[s] + trp_until;
+    end
+  end
+
+  // ACT to ACT, tRC
+  thb_timing_counter #(
+      .WIDTH      (WIDTH),
+      .NUM_OPTIONS(NUM_SLOTS),
+      .NUM_LIMITS (NUM_SLOTS + 1),
+      .SOON_SLOTS (SOON_SLOTS)
+  ) u_rc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .option_wait (after_rc),
+      .option_until(until_rc),
+      .option_hit  (act_hit),
+      .wait_slots  (rc_wait),
+      .ok          (rc_ok)
+  );
+
+  // precharge to ACT, REF, REFSB, MRS and SRE, tRP
+  thb_timing_counter #(
+      .WIDTH      (WIDTH),
+      .NUM_OPTIONS(RP_OPTIONS),
+      .NUM_LIMITS (NUM_SLOTS + 1),
+      .SOON_SLOTS (SOON_SLOTS)
+  ) u_rp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .option_wait ({after_wra, after_rda, after_rp}),
+      .option_until({until_wra, until_rda, until_rp}),
+      .option_hit  ({wra_hit, rda_hit, precharge_hit}),
+      .wait_slots  (rp_wait),
+      .ok          (rp_ok)
+  );
+
+  // REFSB to ACT, REFSB, REF and SRE, tRFCSB
+  thb_timing_counter #(
+      .WIDTH      (WIDTH),
+      .NUM_OPTIONS(NUM_SLOTS),
+      .NUM_LIMITS (NUM_SLOTS + 1),
+      .SOON_SLOTS (SOON_SLOTS)
+  ) u_rfcsb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .option_wait (after_rfcsb),
+      .option_until(until_rfcsb),
+      .option_hit  (refsb_hit),
+      .wait_slots  (rfcsb_wait),
+      .ok          (rfcsb_ok)
+  );
+
+  // ACT to PRE, tRAS
+  thb_timing_counter #(
+      .WIDTH      (WIDTH),
+      .NUM_OPTIONS(NUM_SLOTS),
+      .NUM_LIMITS (NUM_SLOTS),
+      .SOON_SLOTS (SOON_SLOTS)
+  ) u_ras (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .option_wait (after_ras),
+      .option_until(until_ras),
+      .option_hit  (act_hit),
+      .wait_slots  (ras_wait),
+      .ok          (ras_ok)
+  );
+
+  // RD and WR to PRE, tRTP and write recovery
+  thb_timing_counter #(
+      .WIDTH      (WIDTH),
+      .NUM_OPTIONS(2 * NUM_SLOTS),
+      .NUM_LIMITS (NUM_SLOTS),
+      .SOON_SLOTS (SOON_SLOTS)
+  ) u_column_pre (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .option_wait ({after_write, after_rtp}),
+      .option_until({until_write, until_rtp}),
+      .option_hit  ({wr_hit, rd_hit}),
+      .wait_slots  (column_pre_wait),
+      .ok          (column_pre_ok)
+  );
+
+  // ACT to column commands, tRCD
+  thb_timing_counter #(
+      .WIDTH      (WIDTH),
+      .NUM_OPTIONS(NUM_SLOTS),
+      .NUM_LIMITS (NUM_SLOTS),
+      .SOON_SLOTS (SOON_SLOTS)
+  ) u_rcd (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .option_wait (after_rcd),
+      .option_until(until_rcd),
+      .option_hit  (act_hit),
+      .wait_slots  (rcd_wait),
+      .ok          (rcd_ok)
+  );
+
+  // ACT after another bank's ACT or REFSB, tRRD and tRREFD
+  thb_timing_counter #(
+      .WIDTH      (WIDTH),
+      .NUM_OPTIONS(2 * NUM_SLOTS),
+      .NUM_LIMITS (NUM_SLOTS),
+      .SOON_SLOTS (SOON_SLOTS)
+  ) u_act_spacing (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .option_wait ({after_rrefd, after_rrd}),
+      .option_until({until_rrefd, until_rrd}),
+      .option_hit  ({refsb_other_hit, act_other_hit}),
+      .wait_slots  (act_spacing_wait),
+      .ok          (act_spacing_ok)
+  );
+
+  // REFSB after another bank's ACT or REFSB, tRREFD
+  thb_timing_counter #(
+      .WIDTH      (WIDTH),
+      .NUM_OPTIONS(NUM_SLOTS),
+      .NUM_LIMITS (NUM_SLOTS),
+      .SOON_SLOTS (SOON_SLOTS)
+  ) u_refsb_spacing (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .option_wait (after_rrefd),
+      .option_until(until_rrefd),
+      .option_hit  (refsb_other_hit | act_other_hit),
+      .wait_slots  (refsb_spacing_wait),
+      .ok          (refsb_spacing_ok)
+  );
+
+`ifndef SYNTHESIS
+  // assertions sample rst_n on the clock, the flops use it asynchronously
+  // verilator lint_off SYNCASYNCNET
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_check
+    a_act_needs_closed :
+    assert property (@(posedge clk) disable iff (!rst_n) act_hit[s] |-> !open_before[s]);
+
+    a_column_needs_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (rd_hit[s] || wr_hit[s] || rda_hit[s] || wra_hit[s]) |-> open_before[s]);
+
+    a_refsb_needs_closed :
+    assert property (@(posedge clk) disable iff (!rst_n) refsb_hit[s] |-> !open_before[s]);
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
