@@ -1,0 +1,589 @@
+module thb_sched_queue
+  import thb_pkg::*;
+#(
+    parameter thb_cfg_t CFG = THB_CFG_DEFAULT,
+    parameter bit WRITE = 1'b0,
+    parameter int unsigned SLOT_WIDTH = ROB_IDX_WIDTH,
+    localparam int unsigned NB = CFG.NUM_BANKS,
+    localparam int unsigned QD = CFG.QUEUE_DEPTH,
+    localparam int unsigned RW = CFG.ROW_WIDTH,
+    localparam int unsigned BW = $clog2(NB),
+    localparam int unsigned QW = $clog2(QD)
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic [      AGE_WIDTH-1:0]                     age_cap,
+    input  logic                                           mode_write,
+    input  logic                                           ins_valid,
+    input  logic [             BW-1:0]                     ins_bank,
+    input  logic [             RW-1:0]                     ins_row,
+    input  logic [ LINE_COL_WIDTH-1:0]                     ins_col,
+    input  logic [ ATOMS_PER_LINE-1:0]                     ins_atoms,
+    input  logic [ ATOMS_PER_LINE-1:0]                     ins_full,
+    input  logic [     SLOT_WIDTH-1:0]                     ins_slot,
+    input  logic                                           ins_tail,
+    input  logic                                           ins_pred_valid,
+    input  logic                                           ins_pred_write,
+    input  logic [             QW-1:0]                     ins_pred_index,
+    input  logic                                           ins_row_hit,
+    output logic [             QW-1:0]                     alloc_index,
+    input  logic [                1:0][            BW-1:0] cam_bank,
+    input  logic [                1:0][            RW-1:0] cam_row,
+    input  logic [                1:0][LINE_COL_WIDTH-1:0] cam_col,
+    output logic [                1:0][            QD-1:0] cam_match,
+    output logic [ ATOMS_PER_LINE-1:0]                     cam_full,
+    output logic [     SLOT_WIDTH-1:0]                     cam_slot,
+    input  logic [             QD-1:0]                     clear_tail,
+    input  logic                                           done_valid,
+    input  logic                                           done_write,
+    input  logic [             QW-1:0]                     done_index,
+    input  logic                                           issue_valid,
+    input  logic [             QW-1:0]                     issue_index,
+    input  logic                                           issue_rmw,
+    input  logic                                           issue_atom,
+    input  logic                                           act_valid,
+    input  logic [             BW-1:0]                     act_bank,
+    input  logic [             RW-1:0]                     act_row,
+    input  logic                                           stage_valid,
+    input  logic [             QW-1:0]                     stage_index,
+    input  logic [STAGE_IDX_WIDTH-1:0]                     stage_number,
+    input  logic [ ATOMS_PER_LINE-1:0]                     stage_merge,
+    input  logic [             NB-1:0]                     bank_open,
+    input  logic [             NB-1:0]                     act_soon,
+    input  logic [             NB-1:0]                     ref_block,
+    input  logic [  STAGES_PER_PC-1:0]                     stg_ready,
+    input  logic [             NB-1:0]                     keep_bank,
+    input  logic [             NB-1:0]                     two_hit_bank,
+    input  logic [             NB-1:0]                     aged_bank,
+    input  logic [             NB-1:0]                     target_bank,
+    input  logic                                           target_valid,
+    input  logic [             QW-1:0]                     target_index,
+    output logic [             NB-1:0]                     hit_part,
+    output logic [             NB-1:0]                     two_hit_part,
+    output logic [             NB-1:0]                     keep_part,
+    output logic [             NB-1:0]                     aged_part,
+    output logic [             NB-1:0]                     pre_need_part,
+    input  logic                                           col_excl_valid,
+    input  logic [             QW-1:0]                     col_excl_index,
+    input  logic                                           last_valid,
+    input  logic [             QW-1:0]                     last_index,
+    input  logic [             NB-1:0]                     col_bank_block,
+    input  logic [             NB-1:0]                     act_bank_block,
+    input  logic [             NB-1:0]                     pre_bank_block,
+    output logic                                           col_any,
+    output logic [             QW-1:0]                     col_index,
+    output logic [             BW-1:0]                     col_bank,
+    output logic [             RW-1:0]                     col_row,
+    output logic [ LINE_COL_WIDTH-1:0]                     col_col,
+    output logic [ ATOMS_PER_LINE-1:0]                     col_left,
+    output logic [ ATOMS_PER_LINE-1:0]                     col_rmw,
+    output logic [     SLOT_WIDTH-1:0]                     col_slot,
+    output logic [STAGE_IDX_WIDTH-1:0]                     col_stage,
+    output logic                                           col_precharge_ok,
+    output logic [      AGE_WIDTH-1:0]                     col_age,
+    output logic                                           act_any,
+    output logic [             BW-1:0]                     act_pick_bank,
+    output logic [             RW-1:0]                     act_pick_row,
+    output logic [      AGE_WIDTH-1:0]                     act_age,
+    output logic                                           pre_any,
+    output logic [             BW-1:0]                     pre_pick_bank,
+    output logic [      AGE_WIDTH-1:0]                     pre_age,
+    output logic                                           stg_any,
+    output logic [             QW-1:0]                     stg_index,
+    output logic [             BW-1:0]                     stg_bank,
+    output logic [             RW-1:0]                     stg_row,
+    output logic [ LINE_COL_WIDTH-1:0]                     stg_col,
+    output logic [ ATOMS_PER_LINE-1:0]                     stg_atoms,
+    output logic [ ATOMS_PER_LINE-1:0]                     stg_full,
+    output logic [     SLOT_WIDTH-1:0]                     stg_slot,
+    output logic                                           aged_any,
+    output logic [             QW-1:0]                     aged_index,
+    output logic [      AGE_WIDTH-1:0]                     aged_age,
+    output logic [             BW-1:0]                     aged_pick_bank,
+    output logic                                           aged_pick_hit,
+    output logic                                           chain_free_any,
+    output logic                                           empty
+);
+
+  localparam logic [AGE_WIDTH-1:0] AGE_MAX = '1;
+
+  // entry state
+  logic [QD-1:0]                      valid_q;
+  logic [QD-1:0]                      tail_q;
+  logic [QD-1:0]                      wait_q;
+  logic [QD-1:0]                      row_hit_q;
+  logic [QD-1:0]                      staged_q;
+  logic [QD-1:0][STAGE_IDX_WIDTH-1:0] stage_q;
+  logic [QD-1:0][             BW-1:0] bank_q;
+  logic [QD-1:0][             RW-1:0] row_q;
+  logic [QD-1:0][ LINE_COL_WIDTH-1:0] col_q;
+  logic [QD-1:0][ ATOMS_PER_LINE-1:0] atoms_q;
+  logic [QD-1:0][ ATOMS_PER_LINE-1:0] full_q;
+  logic [QD-1:0][ ATOMS_PER_LINE-1:0] left_q;
+  logic [QD-1:0][ ATOMS_PER_LINE-1:0] rmw_q;
+  logic [QD-1:0][     SLOT_WIDTH-1:0] slot_q;
+  logic [QD-1:0]                      pred_write_q;
+  logic [QD-1:0][             QW-1:0] pred_index_q;
+  logic [QD-1:0][      AGE_WIDTH-1:0] age_q;
+  logic [QD-1:0]                      aged_q;
+  logic [QD-1:0][             QD-1:0] order_q;
+  logic [QD-1:0][             QD-1:0] older;
+
+  // registered ready vectors
+  logic [QD-1:0]                      col_ready_q;
+  logic [QD-1:0]                      act_ready_q;
+  logic [QD-1:0]                      pre_ready_q;
+  logic [QD-1:0]                      stg_ready_q;
+  logic [QD-1:0]                      aged_ready_q;
+  logic [QD-1:0]                      precharge_ok_q;
+
+  // per-entry views of the bank state
+  logic [QD-1:0]                      entry_open;
+  logic [QD-1:0]                      entry_soon;
+  logic [QD-1:0]                      entry_block;
+  logic [QD-1:0]                      entry_hit;
+  logic [QD-1:0]                      entry_aged;
+  logic [QD-1:0]                      entry_eligible;
+  logic [QD-1:0]                      entry_early_act;
+  logic [NB-1:0][             QD-1:0] in_bank;
+  logic [NB-1:0]                      staged_bank;
+  logic [QD-1:0]                      entry_blocked;
+  logic [QD-1:0]                      entry_completing;
+  logic [QD-1:0]                      insert_onehot;
+
+  always_comb begin
+    for (int e = 0; e < QD; e++) begin
+      entry_open[e] = bank_open[bank_q[e]];
+      entry_soon[e] = act_soon[bank_q[e]];
+      entry_block[e] = ref_block[bank_q[e]];
+      entry_hit[e] = valid_q[e] & row_hit_q[e] & entry_open[e];
+      entry_aged[e] = valid_q[e] & aged_q[e];
+      entry_completing[e] = done_valid & (done_write == WRITE) & (done_index == QW'(e));
+    end
+  end
+
+  // age matrix, only the upper triangle is stored
+  always_comb begin
+    for (int i = 0; i < QD; i++) begin
+      for (int j = 0; j < QD; j++) begin
+        if (i < j) older[i][j] = order_q[i][j];
+        else if (i > j) older[i][j] = ~order_q[j][i];
+        else older[i][j] = 1'b0;
+      end
+    end
+  end
+
+  // free slot
+  always_comb begin
+    alloc_index = '0;
+    for (int e = QD - 1; e >= 0; e--) begin
+      if (!valid_q[e]) alloc_index = QW'(e);
+    end
+    insert_onehot = '0;
+    if (ins_valid) insert_onehot[alloc_index] = 1'b1;
+  end
+
+  // line compare
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int e = 0; e < QD; e++) begin
+        cam_match[p][e] = valid_q[e] & tail_q[e]
+            & (bank_q[e] == cam_bank[p]) & (row_q[e] == cam_row[p]) & (col_q[e] == cam_col[p]);
+      end
+    end
+    cam_full = '0;
+    cam_slot = '0;
+    for (int e = 0; e < QD; e++) begin
+      cam_full = cam_full | (full_q[e] & {ATOMS_PER_LINE{cam_match[0][e]}});
+      cam_slot = cam_slot | (slot_q[e] & {SLOT_WIDTH{cam_match[0][e]}});
+    end
+  end
+
+  // entry update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      tail_q <= '0;
+      wait_q <= '0;
+      row_hit_q <= '0;
+      staged_q <= '0;
+      stage_q <= '0;
+      bank_q <= '0;
+      row_q <= '0;
+      col_q <= '0;
+      atoms_q <= '0;
+      full_q <= '0;
+      left_q <= '0;
+      rmw_q <= '0;
+      slot_q <= '0;
+      pred_write_q <= '0;
+      pred_index_q <= '0;
+      age_q <= '0;
+      aged_q <= '0;
+      order_q <= '0;
+    end else begin
+      for (int e = 0; e < QD; e++) begin
+        if (valid_q[e] && age_q[e] != AGE_MAX) age_q[e] <= age_q[e] + 1'b1;
+        aged_q[e] <= valid_q[e] & (age_q[e] >= age_cap);
+
+        if (act_valid && bank_q[e] == act_bank) row_hit_q[e] <= (row_q[e] == act_row);
+
+        if (clear_tail[e]) tail_q[e] <= 1'b0;
+
+        if (wait_q[e] && done_valid && pred_write_q[e] == done_write
+            && pred_index_q[e] == done_index) begin
+          wait_q[e] <= 1'b0;
+        end
+
+        if (issue_valid && issue_index == QW'(e)) begin
+          if (issue_rmw) rmw_q[e][issue_atom] <= 1'b0;
+          else left_q[e][issue_atom] <= 1'b0;
+        end
+
+        if (WRITE && stage_valid && stage_index == QW'(e)) begin
+          staged_q[e] <= 1'b1;
+          stage_q[e] <= stage_number;
+          rmw_q[e] <= stage_merge;
+        end
+
+        if (entry_completing[e]) begin
+          valid_q[e]  <= 1'b0;
+          tail_q[e]   <= 1'b0;
+          staged_q[e] <= 1'b0;
+        end
+
+        if (insert_onehot[e]) begin
+          valid_q[e] <= 1'b1;
+          tail_q[e] <= ins_tail;
+          wait_q[e] <= ins_pred_valid;
+          pred_write_q[e] <= ins_pred_write;
+          pred_index_q[e] <= ins_pred_index;
+          row_hit_q[e] <= ins_row_hit;
+          staged_q[e] <= 1'b0;
+          stage_q[e] <= '0;
+          bank_q[e] <= ins_bank;
+          row_q[e] <= ins_row;
+          col_q[e] <= ins_col;
+          atoms_q[e] <= ins_atoms;
+          full_q[e] <= ins_full;
+          left_q[e] <= ins_atoms;
+          rmw_q[e] <= '0;
+          slot_q[e] <= ins_slot;
+          age_q[e] <= '0;
+          aged_q[e] <= 1'b0;
+        end
+
+        // the new entry is younger than every other
+        for (int j = e + 1; j < QD; j++) begin
+          if (insert_onehot[e]) order_q[e][j] <= 1'b0;
+          if (insert_onehot[j]) order_q[e][j] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ready stage
+  logic [QD-1:0] col_ready_d;
+  logic [QD-1:0] act_ready_d;
+  logic [QD-1:0] pre_ready_d;
+  logic [QD-1:0] stg_ready_d;
+  logic [QD-1:0] aged_ready_d;
+  logic [QD-1:0] precharge_ok_d;
+
+  // an aged request blocks younger ones in its bank, and the oldest aged request of each queue
+  // that needs its row opened blocks even aged ones, so it cannot starve once every request is aged
+  always_comb begin
+    for (int e = 0; e < QD; e++) begin
+      entry_blocked[e] = (aged_bank[bank_q[e]] & ~entry_aged[e])
+          | (target_bank[bank_q[e]] & ~(target_valid & (target_index == QW'(e))));
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < QD; e++) begin
+      // a write without a stage never keeps or closes a row, and opens one only in a bank that no
+      // stage holder waits for, or it could starve the stage holders
+      if (WRITE) begin
+        entry_eligible[e] = valid_q[e] & staged_q[e] & (mode_write | (|rmw_q[e]));
+        entry_early_act[e] = valid_q[e] & ~staged_q[e] & ~wait_q[e] & mode_write
+            & ~staged_bank[bank_q[e]] & ~entry_blocked[e];
+      end else begin
+        entry_eligible[e]  = valid_q[e] & ~wait_q[e] & ~mode_write & ~entry_blocked[e];
+        entry_early_act[e] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < QD; e++) begin
+      if (WRITE) begin
+        col_ready_d[e] = valid_q[e] & staged_q[e] & entry_hit[e] & ~entry_block[e]
+            & ((|rmw_q[e]) | stg_ready[stage_q[e]]);
+      end else begin
+        col_ready_d[e] = entry_eligible[e] & entry_hit[e] & ~entry_block[e];
+      end
+      act_ready_d[e] = (entry_eligible[e] | entry_early_act[e]) & ~entry_open[e] & entry_soon[e]
+          & ~entry_block[e];
+      pre_ready_d[e] = entry_eligible[e] & entry_open[e] & ~row_hit_q[e]
+          & ~keep_bank[bank_q[e]] & ~entry_block[e];
+      stg_ready_d[e] = WRITE & valid_q[e] & ~staged_q[e] & ~wait_q[e];
+      aged_ready_d[e] = entry_aged[e] & ~wait_q[e];
+      precharge_ok_d[e] = ~two_hit_bank[bank_q[e]];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_ready_q <= '0;
+      act_ready_q <= '0;
+      pre_ready_q <= '0;
+      stg_ready_q <= '0;
+      aged_ready_q <= '0;
+      precharge_ok_q <= '0;
+    end else begin
+      col_ready_q <= col_ready_d;
+      act_ready_q <= act_ready_d;
+      pre_ready_q <= pre_ready_d;
+      stg_ready_q <= stg_ready_d;
+      aged_ready_q <= aged_ready_d;
+      precharge_ok_q <= precharge_ok_d;
+    end
+  end
+
+  // per-bank summaries
+  localparam int unsigned LEAVES = 1 << QW;
+
+  function automatic logic [1:0] count_two(input logic [QD-1:0] bits);
+    logic [LEAVES-1:0] any_level;
+    logic [LEAVES-1:0] two_level;
+    any_level = '0;
+    two_level = '0;
+    any_level[QD-1:0] = bits;
+    for (int width = LEAVES / 2; width >= 1; width = width / 2) begin
+      for (int n = 0; n < width; n++) begin
+        two_level[n] = two_level[2*n] | two_level[2*n+1] | (any_level[2*n] & any_level[2*n+1]);
+        any_level[n] = any_level[2*n] | any_level[2*n+1];
+      end
+    end
+    return {two_level[0], any_level[0]};
+  endfunction
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      for (int e = 0; e < QD; e++) in_bank[b][e] = (bank_q[e] == BW'(b));
+      staged_bank[b] = |(valid_q & staged_q & in_bank[b]);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      logic [1:0] hits;
+      hits = count_two(entry_hit & in_bank[b]);
+      hit_part[b] = hits[0];
+      two_hit_part[b] = hits[1];
+      aged_part[b] = |(entry_aged & in_bank[b]);
+      pre_need_part[b] = |(pre_ready_q & valid_q & in_bank[b]);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) keep_part[b] = |(entry_eligible & entry_hit & in_bank[b]);
+  end
+
+  // pick stage
+  logic [QD-1:0] col_request;
+  logic [QD-1:0] act_request;
+  logic [QD-1:0] pre_request;
+  logic [QD-1:0] stg_request;
+  logic [QD-1:0] aged_request;
+  logic [QD-1:0] col_grant;
+  logic [QD-1:0] act_grant;
+  logic [QD-1:0] pre_grant;
+  logic [QD-1:0] stg_grant;
+  logic [QD-1:0] aged_grant;
+
+  always_comb begin
+    for (int e = 0; e < QD; e++) begin
+      logic mode_ok;
+      logic excluded;
+      if (WRITE) mode_ok = mode_write | (|rmw_q[e]);
+      else mode_ok = ~mode_write;
+      excluded = (col_excl_valid & (col_excl_index == QW'(e)))
+          | (last_valid & (last_index == QW'(e)));
+      col_request[e] = col_ready_q[e] & valid_q[e] & mode_ok & ~excluded & entry_open[e]
+          & ~entry_block[e] & ~col_bank_block[bank_q[e]];
+      act_request[e] = act_ready_q[e] & valid_q[e] & ~entry_open[e] & ~entry_block[e]
+          & ~act_bank_block[bank_q[e]];
+      pre_request[e] = pre_ready_q[e] & valid_q[e] & entry_open[e] & ~pre_bank_block[bank_q[e]];
+      stg_request[e] = stg_ready_q[e] & valid_q[e] & ~staged_q[e];
+      aged_request[e] = aged_ready_q[e] & valid_q[e] & ~wait_q[e];
+    end
+  end
+
+  thb_sched_oldest #(
+      .DEPTH(QD)
+  ) u_col_oldest (
+      .request(col_request),
+      .older  (older),
+      .grant  (col_grant),
+      .any    (col_any)
+  );
+
+  thb_sched_oldest #(
+      .DEPTH(QD)
+  ) u_act_oldest (
+      .request(act_request),
+      .older  (older),
+      .grant  (act_grant),
+      .any    (act_any)
+  );
+
+  thb_sched_oldest #(
+      .DEPTH(QD)
+  ) u_pre_oldest (
+      .request(pre_request),
+      .older  (older),
+      .grant  (pre_grant),
+      .any    (pre_any)
+  );
+
+  thb_sched_oldest #(
+      .DEPTH(QD)
+  ) u_stg_oldest (
+      .request(stg_request),
+      .older  (older),
+      .grant  (stg_grant),
+      .any    (stg_any)
+  );
+
+  thb_sched_oldest #(
+      .DEPTH(QD)
+  ) u_aged_oldest (
+      .request(aged_request),
+      .older  (older),
+      .grant  (aged_grant),
+      .any    (aged_any)
+  );
+
+  // winner fields
+  always_comb begin
+    col_index = '0;
+    col_bank = '0;
+    col_row = '0;
+    col_col = '0;
+    col_left = '0;
+    col_rmw = '0;
+    col_slot = '0;
+    col_stage = '0;
+    col_precharge_ok = 1'b0;
+    col_age = '0;
+    act_pick_bank = '0;
+    act_pick_row = '0;
+    act_age = '0;
+    pre_pick_bank = '0;
+    pre_age = '0;
+    stg_index = '0;
+    stg_bank = '0;
+    stg_row = '0;
+    stg_col = '0;
+    stg_atoms = '0;
+    stg_full = '0;
+    stg_slot = '0;
+    aged_index = '0;
+    aged_age = '0;
+    aged_pick_bank = '0;
+    aged_pick_hit = 1'b0;
+    for (int e = 0; e < QD; e++) begin
+      if (col_grant[e]) begin
+        col_index = col_index | QW'(e);
+        col_bank = col_bank | bank_q[e];
+        col_row = col_row | row_q[e];
+        col_col = col_col | col_q[e];
+        col_left = col_left | left_q[e];
+        col_rmw = col_rmw | rmw_q[e];
+        col_slot = col_slot | slot_q[e];
+        col_stage = col_stage | stage_q[e];
+        col_precharge_ok = col_precharge_ok | precharge_ok_q[e];
+        col_age = col_age | age_q[e];
+      end
+      if (act_grant[e]) begin
+        act_pick_bank = act_pick_bank | bank_q[e];
+        act_pick_row = act_pick_row | row_q[e];
+        act_age = act_age | age_q[e];
+      end
+      if (pre_grant[e]) begin
+        pre_pick_bank = pre_pick_bank | bank_q[e];
+        pre_age = pre_age | age_q[e];
+      end
+      if (stg_grant[e]) begin
+        stg_index = stg_index | QW'(e);
+        stg_bank  = stg_bank | bank_q[e];
+        stg_row   = stg_row | row_q[e];
+        stg_col   = stg_col | col_q[e];
+        stg_atoms = stg_atoms | atoms_q[e];
+        stg_full  = stg_full | full_q[e];
+        stg_slot  = stg_slot | slot_q[e];
+      end
+      if (aged_grant[e]) begin
+        aged_index = aged_index | QW'(e);
+        aged_age = aged_age | age_q[e];
+        aged_pick_bank = aged_pick_bank | bank_q[e];
+        aged_pick_hit = aged_pick_hit | entry_hit[e];
+      end
+    end
+  end
+
+  assign chain_free_any = |(valid_q & ~wait_q);
+  assign empty = ~|valid_q;
+
+`ifndef SYNTHESIS
+  // the reset only disables these checks
+  // verilator lint_off SYNCASYNCNET
+  insert_into_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ins_valid |-> !valid_q[alloc_index]);
+
+  one_tail_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      cam_match[0]
+  ) && $onehot0(
+      cam_match[1]
+  ));
+
+  col_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      col_grant
+  ) && $onehot0(
+      act_grant
+  ) && $onehot0(
+      pre_grant
+  ) && $onehot0(
+      stg_grant
+  ));
+
+  issue_to_live_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> valid_q[issue_index]);
+
+  // each column command of an entry goes out once
+  issue_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid |-> (issue_rmw ? rmw_q[issue_index][issue_atom]
+                               : left_q[issue_index][issue_atom]));
+
+  done_after_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_write == WRITE |->
+        valid_q[done_index] && rmw_q[done_index] == '0
+        && (left_q[done_index] & ~(ATOMS_PER_LINE'(1) << (issue_atom))) == '0);
+
+  if (WRITE) begin : g_write_checks
+    wr_issue_staged :
+    assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> staged_q[issue_index]);
+  end
+
+  stage_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage_valid |-> valid_q[stage_index] && !staged_q[stage_index] && !wait_q[stage_index]);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
