@@ -3,21 +3,343 @@ module thb_refresh
 #(
     parameter thb_cfg_t CFG = THB_CFG_DEFAULT
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  thb_rcfg_t                                rcfg,
-    input  logic                                     init_done,
-    input  logic          [TEMP_WIDTH-1:0]           temp,
-    input  logic                                     cattrip,
-    input  logic          [NUM_PC-1:0][CFG.NUM_BANKS-1:0] bank_open,
-    input  logic                                     fe_idle,
-    input  logic          [NUM_PC-1:0]               sched_idle,
-    input  logic                                     dp_idle,
-    output logic          [NUM_PC-1:0][CFG.NUM_BANKS-1:0] ref_block,
-    output thb_row_cand_t                            maint_cand,
-    input  logic                                     maint_issue,
-    output thb_ref_stat_t                            stat,
-    output thb_irq_t                                 irq_event
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the refresh, power, tCCD and tREFI fields are read here
+    input  thb_rcfg_t                                         rcfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                              init_done,
+    input  logic          [TEMP_WIDTH-1:0]                    temp,
+    input  logic                                              cattrip,
+    input  logic          [    NUM_PC-1:0][CFG.NUM_BANKS-1:0] bank_open,
+    input  logic                                              fe_idle,
+    input  logic          [    NUM_PC-1:0]                    sched_idle,
+    input  logic                                              dp_idle,
+    output logic          [    NUM_PC-1:0][CFG.NUM_BANKS-1:0] ref_block,
+    output thb_row_cand_t                                     maint_cand,
+    input  logic                                              maint_issue,
+    output thb_ref_stat_t                                     stat,
+    output thb_irq_t                                          irq_event
 );
+
+  localparam int unsigned NB = CFG.NUM_BANKS;
+  localparam int unsigned BANK_SHIFT = $clog2(NB);
+  localparam int unsigned INTERVAL_WIDTH = REFI_WIDTH + 2;
+  localparam int unsigned MAX_POSTPONE = 8;
+
+  // requester index at the maintenance candidate
+  localparam int unsigned REQ_POWER = 0;
+  localparam int unsigned REQ_PC0 = 1;
+  localparam int unsigned NUM_REQ = 1 + NUM_PC;
+  localparam int unsigned REQ_WIDTH = $clog2(NUM_REQ);
+
+  logic                                                  cattrip_seen;
+  logic                                                  shutdown;
+  thb_rate_e                                             rate;
+  logic         [INTERVAL_WIDTH-1:0]                     scaled;
+  logic         [INTERVAL_WIDTH-1:0]                     interval;
+  logic signed  [    DEBT_WIDTH-1:0]                     limit;
+  logic signed  [    DEBT_WIDTH-1:0]                     pull_in;
+  logic                                                  run;
+  logic                                                  clear;
+  logic                                                  all_idle;
+
+  logic         [       NUM_REQ-1:0]                     req_valid;
+  thb_row_cmd_e [       NUM_REQ-1:0]                     req_cmd;
+  logic         [       NUM_REQ-1:0]                     req_pc;
+  logic         [       NUM_REQ-1:0][MAX_BANK_WIDTH-1:0] req_bank;
+  logic         [       NUM_REQ-1:0]                     locked;
+  logic         [       NUM_REQ-1:0]                     issued;
+  logic         [     REQ_WIDTH-1:0]                     owner;
+  logic         [     REQ_WIDTH-1:0]                     pick;
+  logic                                                  load;
+  thb_row_cmd_e                                          next_cmd;
+  logic                                                  next_pc;
+  logic         [MAX_BANK_WIDTH-1:0]                     next_bank;
+  logic         [       NUM_REQ-1:0]                     offer;
+  logic         [        NUM_PC-1:0]                     unit_request;
+  logic         [        NUM_PC-1:0]                     urgent_request;
+  logic         [        NUM_PC-1:0]                     unit_choice;
+  logic                                                  pick_valid;
+  logic                                                  last_pc;
+
+  logic         [        NUM_PC-1:0]                     unit_busy;
+  logic         [        NUM_PC-1:0]                     unit_want;
+  logic         [        NUM_PC-1:0]                     unit_due;
+  logic         [        NUM_PC-1:0]                     unit_urgent;
+  logic         [        NUM_PC-1:0][            NB-1:0] unit_block;
+  logic signed  [    DEBT_WIDTH-1:0]                     unit_debt      [NUM_PC];
+
+  logic                                                  block_all;
+  logic                                                  allow_units;
+  logic                                                  flush;
+  logic                                                  clear_units;
+  logic                                                  freeze_units;
+  thb_power_e                                            power;
+  logic                                                  shutdown_done;
+
+  logic         [        NUM_PC-1:0]                     debt_ok;
+  logic         [        NUM_PC-1:0]                     ref_offered;
+  logic                                                  cand_waiting;
+  logic signed  [    DEBT_WIDTH-1:0]                     limit_prev;
+  logic         [        NUM_PC-1:0][            NB-1:0] block_prev;
+  logic         [        NUM_PC-1:0][            NB-1:0] held_prev;
+  logic         [        NUM_PC-1:0][            NB-1:0] open_prev;
+  logic         [            NB-1:0]                     refresh_banks;
+  logic         [        NUM_PC-1:0]                     debt_kept;
+  logic         [        NUM_PC-1:0]                     refresh_open;
+  logic         [        NUM_PC-1:0]                     opened_blocked;
+
+  // shutdown is sticky until reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cattrip_seen <= 1'b0;
+    end else begin
+      cattrip_seen <= cattrip_seen || cattrip;
+    end
+  end
+
+  assign shutdown = cattrip_seen;
+
+  // interval for the current TEMP code
+  assign rate = rcfg.refresh.temp_rate[temp];
+
+  always_comb begin
+    case (rate)
+      RATE_QUARTER: scaled = INTERVAL_WIDTH'(rcfg.timing.trefi) << 2;
+      RATE_HALF: scaled = INTERVAL_WIDTH'(rcfg.timing.trefi) << 1;
+      RATE_DOUBLE: scaled = INTERVAL_WIDTH'(rcfg.timing.trefi >> 1);
+      RATE_QUAD: scaled = INTERVAL_WIDTH'(rcfg.timing.trefi >> 2);
+      default: scaled = INTERVAL_WIDTH'(rcfg.timing.trefi);
+    endcase
+    if (rcfg.refresh.per_bank) begin
+      scaled = scaled >> BANK_SHIFT;
+    end
+  end
+
+  // Intervals under one cycle run at one refresh a cycle. The reset value is the longest interval,
+  // so the timers see no refresh owed before the first load.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interval <= '1;
+    end else if (scaled < INTERVAL_WIDTH'(NUM_SLOTS)) begin
+      interval <= INTERVAL_WIDTH'(NUM_SLOTS);
+    end else begin
+      interval <= scaled;
+    end
+  end
+
+  // limits in commands
+  always_comb begin
+    if (rcfg.refresh.postpone == '0) begin
+      limit = DEBT_WIDTH'(1);
+    end else if (rcfg.refresh.postpone > 4'(MAX_POSTPONE)) begin
+      limit = DEBT_WIDTH'(MAX_POSTPONE);
+    end else begin
+      limit = DEBT_WIDTH'(rcfg.refresh.postpone);
+    end
+  end
+
+  assign pull_in = DEBT_WIDTH'(rcfg.refresh.pull_in);
+
+  assign all_idle = fe_idle && (&sched_idle) && dp_idle;
+  assign run = rcfg.refresh.enable && init_done && !clear_units && !freeze_units;
+  assign clear = !init_done || clear_units;
+
+  // per pseudo-channel refresh
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
+    thb_refresh_pc #(
+        .NUM_BANKS     (NB),
+        .INTERVAL_WIDTH(INTERVAL_WIDTH)
+    ) u_pc (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .run        (run),
+        .clear      (clear),
+        .allow      (allow_units && run),
+        .flush      (flush),
+        .pull_enable(!shutdown),
+        .interval   (interval),
+        .per_bank   (rcfg.refresh.per_bank),
+        .limit      (limit),
+        .pull_in    (pull_in),
+        .tccd       (rcfg.timing.tccd),
+        .bank_open  (bank_open[pc]),
+        .sched_idle (sched_idle[pc]),
+        .req_valid  (req_valid[REQ_PC0+pc]),
+        .req_cmd    (req_cmd[REQ_PC0+pc]),
+        .req_bank   (req_bank[REQ_PC0+pc]),
+        .issued     (issued[REQ_PC0+pc]),
+        .block      (unit_block[pc]),
+        .busy       (unit_busy[pc]),
+        .want       (unit_want[pc]),
+        .due        (unit_due[pc]),
+        .urgent     (unit_urgent[pc]),
+        .debt       (unit_debt[pc])
+    );
+
+    assign req_pc[REQ_PC0+pc] = 1'(pc);
+  end
+
+  // power states and shutdown
+  thb_refresh_power u_power (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .cfg          (rcfg.power),
+      .shutdown     (shutdown),
+      .all_idle     (all_idle),
+      .units_busy   (|unit_busy),
+      .units_want   (|unit_want),
+      .any_due      (|unit_due),
+      .req_valid    (req_valid[REQ_POWER]),
+      .req_cmd      (req_cmd[REQ_POWER]),
+      .req_pc       (req_pc[REQ_POWER]),
+      .locked       (locked[REQ_POWER]),
+      .issued       (issued[REQ_POWER]),
+      .block_all    (block_all),
+      .allow_units  (allow_units),
+      .flush        (flush),
+      .clear_units  (clear_units),
+      .freeze_units (freeze_units),
+      .power        (power),
+      .shutdown_done(shutdown_done)
+  );
+
+  assign req_bank[REQ_POWER] = '0;
+
+  // Arbitration, power first, then urgent units, then the units in turn. The owner of a command
+  // that issues this cycle is left out, because its request still shows that command.
+  assign load = !maint_cand.valid || maint_issue;
+
+  for (genvar index = 0; index < NUM_REQ; index++) begin : g_offer
+    assign offer[index] = req_valid[index] && !(maint_issue && owner == REQ_WIDTH'(index));
+  end
+
+  assign unit_request = offer[REQ_PC0+:NUM_PC];
+  assign urgent_request = unit_request & unit_urgent;
+  assign unit_choice = (urgent_request != '0) ? urgent_request : unit_request;
+
+  always_comb begin
+    pick_valid = 1'b1;
+    pick = REQ_WIDTH'(REQ_POWER);
+    if (offer[REQ_POWER]) begin
+      pick = REQ_WIDTH'(REQ_POWER);
+    end else if (unit_choice[1] && (!last_pc || !unit_choice[0])) begin
+      pick = REQ_WIDTH'(REQ_PC0 + 1);
+    end else if (unit_choice[0]) begin
+      pick = REQ_WIDTH'(REQ_PC0);
+    end else begin
+      pick_valid = 1'b0;
+    end
+  end
+
+  always_comb begin
+    next_cmd  = ROW_NOP;
+    next_pc   = 1'b0;
+    next_bank = '0;
+    for (int index = 0; index < NUM_REQ; index++) begin
+      if (pick == REQ_WIDTH'(index)) begin
+        next_cmd  = req_cmd[index];
+        next_pc   = req_pc[index];
+        next_bank = req_bank[index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_cand <= '0;
+      owner <= '0;
+      last_pc <= 1'b0;
+    end else if (load) begin
+      maint_cand.valid <= pick_valid;
+      if (pick_valid) begin
+        maint_cand.cmd <= next_cmd;
+        maint_cand.pc <= next_pc;
+        maint_cand.bank <= next_bank;
+        maint_cand.row <= '0;
+        owner <= pick;
+        if (pick != REQ_WIDTH'(REQ_POWER)) begin
+          last_pc <= next_pc;
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NUM_REQ; index++) begin : g_grant
+    assign locked[index] = (maint_cand.valid && owner == REQ_WIDTH'(index)) ||
+        (load && pick_valid && pick == REQ_WIDTH'(index));
+    assign issued[index] = maint_issue && owner == REQ_WIDTH'(index);
+  end
+
+  // blocks and status
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_block
+    assign ref_block[pc] = unit_block[pc] | {NB{block_all}};
+    assign stat.debt[pc] = unit_debt[pc];
+  end
+
+  assign stat.shutdown = shutdown;
+  assign stat.shutdown_done = shutdown_done;
+  assign stat.power = power;
+
+  always_comb begin
+    irq_event = '0;
+    irq_event.cattrip = cattrip && !cattrip_seen;
+  end
+
+  // assertion helpers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_prev <= '0;
+      block_prev <= '0;
+      held_prev  <= '0;
+      open_prev  <= '0;
+    end else begin
+      limit_prev <= limit;
+      block_prev <= ref_block;
+      held_prev  <= ref_block & block_prev;
+      open_prev  <= bank_open;
+    end
+  end
+
+  always_comb begin
+    refresh_banks = '1;
+    if (maint_cand.cmd == ROW_REFSB) begin
+      refresh_banks = NB'(1) << maint_cand.bank;
+    end
+  end
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_helper
+    assign debt_ok[pc] = unit_debt[pc] <= limit;
+    assign debt_kept[pc] = debt_ok[pc] || limit != limit_prev;
+    assign ref_offered[pc] = maint_cand.valid && maint_cand.pc == 1'(pc) &&
+        maint_cand.cmd inside {ROW_REF, ROW_REFSB};
+    assign refresh_open[pc] = ref_offered[pc] && (refresh_banks & bank_open[pc]) != '0;
+    assign opened_blocked[pc] = (bank_open[pc] & ~open_prev[pc] & held_prev[pc]) != '0;
+  end
+
+  assign cand_waiting = maint_cand.valid && !maint_issue;
+
+  candidate_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_waiting |=> $stable(maint_cand));
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_check
+    debt_never_past_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) debt_ok[pc] |=> debt_kept[pc]);
+
+    refresh_to_closed_banks :
+    assert property (@(posedge clk) disable iff (!rst_n) !refresh_open[pc]);
+
+    no_activate_when_blocked :
+    assert property (@(posedge clk) disable iff (!rst_n) !opened_blocked[pc]);
+  end
+
+  no_command_after_shutdown :
+  assert property (@(posedge clk) disable iff (!rst_n) shutdown_done |-> !maint_issue);
+
+  shutdown_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) stat.shutdown |=> stat.shutdown);
 
 endmodule

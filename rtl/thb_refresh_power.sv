@@ -1,0 +1,255 @@
+module thb_refresh_power
+  import thb_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         init_done,
+    input  thb_pwr_cfg_t cfg,
+    input  logic         shutdown,
+    input  logic         all_idle,
+    input  logic         units_busy,
+    input  logic         units_want,
+    input  logic         any_due,
+    output logic         req_valid,
+    output thb_row_cmd_e req_cmd,
+    output logic         req_pc,
+    input  logic         locked,
+    input  logic         issued,
+    output logic         block_all,
+    output logic         allow_units,
+    output logic         flush,
+    output logic         clear_units,
+    output logic         freeze_units,
+    output thb_power_e   power,
+    output logic         shutdown_done
+);
+
+  localparam int unsigned SETTLE_CYCLES = 2;
+
+  // A request accepted up to two cycles after CATTRIP still reaches the DRAM, so self-refresh is
+  // kept at shutdown only once the channel has stayed idle past that window.
+  localparam int unsigned SHUTDOWN_WAIT_CYCLES = 4;
+  localparam int unsigned WAIT_WIDTH = 3;
+
+  typedef enum logic [3:0] {
+    PW_ACTIVE,
+    PW_PDE,
+    PW_POWER_DOWN,
+    PW_PDX,
+    PW_CLOSE_WAIT,
+    PW_CLOSE_SETTLE,
+    PW_PREA0,
+    PW_PREA1,
+    PW_FLUSH,
+    PW_SRE,
+    PW_SELF_REF,
+    PW_SRX,
+    PW_DONE
+  } state_e;
+
+  state_e                     state;
+  logic                       to_self_ref;
+  logic                       by_request;
+  logic   [SR_IDLE_WIDTH-1:0] idle_count;
+  logic   [PD_IDLE_WIDTH-1:0] quiet_count;
+  logic   [   WAIT_WIDTH-1:0] wait_count;
+  logic                       pd_go;
+  logic                       sr_idle_reached;
+  logic                       sr_go;
+  logic                       sr_abort;
+  logic                       sr_leave;
+
+  // idle time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_count <= '0;
+    end else if (!all_idle || !init_done) begin
+      idle_count <= '0;
+    end else if (idle_count != '1) begin
+      idle_count <= idle_count + 1'b1;
+    end
+  end
+
+  // power-down counts only idle cycles with no refresh owed or running
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_count <= '0;
+    end else if (!all_idle || !init_done || any_due || units_busy) begin
+      quiet_count <= '0;
+    end else if (quiet_count != '1) begin
+      quiet_count <= quiet_count + 1'b1;
+    end
+  end
+
+  assign sr_idle_reached = cfg.sr_enable && idle_count >= cfg.sr_idle;
+  assign sr_go = init_done && !shutdown && all_idle && (sr_idle_reached || cfg.sr_request);
+  assign pd_go = init_done && !shutdown && all_idle && cfg.pd_enable && quiet_count >= cfg.pd_idle &&
+      !any_due && !units_busy && !units_want;
+  assign sr_abort = shutdown || !all_idle || (by_request && !cfg.sr_request);
+  assign sr_leave = !all_idle || (!shutdown && by_request && !cfg.sr_request);
+
+  // power state machine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= PW_ACTIVE;
+      to_self_ref <= 1'b0;
+      by_request <= 1'b0;
+      wait_count <= '0;
+    end else begin
+      case (state)
+        PW_ACTIVE: begin
+          if (shutdown) begin
+            if (!init_done) begin
+              state <= PW_DONE;
+            end else if (all_idle && !units_busy) begin
+              state <= PW_CLOSE_WAIT;
+              to_self_ref <= 1'b0;
+            end
+          end else if (sr_go) begin
+            state <= PW_CLOSE_WAIT;
+            to_self_ref <= 1'b1;
+            by_request <= !sr_idle_reached;
+          end else if (pd_go) begin
+            state <= PW_PDE;
+          end
+        end
+        PW_PDE: begin
+          if (issued) begin
+            state <= PW_POWER_DOWN;
+          end else if (!locked && (!all_idle || any_due || units_want || shutdown)) begin
+            state <= PW_ACTIVE;
+          end
+        end
+        PW_POWER_DOWN: begin
+          if (!all_idle || any_due || shutdown || sr_go) begin
+            state <= PW_PDX;
+          end
+        end
+        PW_PDX: begin
+          if (issued) begin
+            state <= PW_ACTIVE;
+          end
+        end
+        PW_CLOSE_WAIT: begin
+          wait_count <= WAIT_WIDTH'(SETTLE_CYCLES);
+          if (to_self_ref && sr_abort) begin
+            state <= PW_ACTIVE;
+          end else if (!units_busy) begin
+            state <= PW_CLOSE_SETTLE;
+          end
+        end
+        PW_CLOSE_SETTLE: begin
+          if (to_self_ref && sr_abort) begin
+            state <= PW_ACTIVE;
+          end else if (wait_count != '0) begin
+            wait_count <= wait_count - 1'b1;
+          end else begin
+            state <= PW_PREA0;
+          end
+        end
+        PW_PREA0: begin
+          if (issued) begin
+            state <= PW_PREA1;
+          end else if (to_self_ref && sr_abort && !locked) begin
+            state <= PW_ACTIVE;
+          end
+        end
+        PW_PREA1: begin
+          if (issued) begin
+            state <= to_self_ref ? PW_FLUSH : PW_DONE;
+          end else if (to_self_ref && sr_abort && !locked) begin
+            state <= PW_ACTIVE;
+          end
+        end
+        PW_FLUSH: begin
+          if (!units_busy && sr_abort) begin
+            state <= PW_ACTIVE;
+          end else if (!units_busy && !any_due) begin
+            state <= PW_SRE;
+          end
+        end
+        PW_SRE: begin
+          if (issued) begin
+            state <= PW_SELF_REF;
+            wait_count <= '0;
+          end else if (sr_abort && !locked) begin
+            state <= PW_ACTIVE;
+          end
+        end
+        PW_SELF_REF: begin
+          if (sr_leave) begin
+            state <= PW_SRX;
+          end else if (shutdown) begin
+            if (wait_count == WAIT_WIDTH'(SHUTDOWN_WAIT_CYCLES)) begin
+              state <= PW_DONE;
+            end else begin
+              wait_count <= wait_count + 1'b1;
+            end
+          end
+        end
+        PW_SRX: begin
+          if (issued) begin
+            state <= PW_ACTIVE;
+          end
+        end
+        PW_DONE: begin
+          state <= PW_DONE;
+        end
+        default: begin
+          state <= PW_ACTIVE;
+        end
+      endcase
+    end
+  end
+
+  // power state seen by the device
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power <= PWR_ACTIVE;
+    end else if (issued) begin
+      case (req_cmd)
+        ROW_PDE: power <= PWR_POWER_DOWN;
+        ROW_SRE: power <= PWR_SELF_REF;
+        ROW_PDX, ROW_SRX: power <= PWR_ACTIVE;
+        default: power <= power;
+      endcase
+    end
+  end
+
+  // commands
+  always_comb begin
+    req_valid = 1'b1;
+    req_cmd = ROW_NOP;
+    req_pc = 1'b0;
+    case (state)
+      PW_PDE:   req_cmd = ROW_PDE;
+      PW_PDX:   req_cmd = ROW_PDX;
+      PW_PREA0: req_cmd = ROW_PREA;
+      PW_PREA1: begin
+        req_cmd = ROW_PREA;
+        req_pc  = 1'b1;
+      end
+      PW_SRE:   req_cmd = ROW_SRE;
+      PW_SRX:   req_cmd = ROW_SRX;
+      default:  req_valid = 1'b0;
+    endcase
+  end
+
+  assign block_all = state inside {PW_CLOSE_SETTLE, PW_PREA0, PW_PREA1, PW_FLUSH, PW_SRE, PW_DONE};
+  assign allow_units = state inside {PW_ACTIVE, PW_FLUSH};
+  assign flush = state == PW_FLUSH;
+  assign clear_units = state inside {PW_SELF_REF, PW_SRX};
+  assign freeze_units = state == PW_DONE;
+  assign shutdown_done = state == PW_DONE;
+
+  entry_without_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_cmd inside {ROW_PDE, ROW_SRE} |-> !units_busy);
+
+  done_is_final :
+  assert property (@(posedge clk) disable iff (!rst_n) state == PW_DONE |=> state == PW_DONE);
+
+  no_command_when_done :
+  assert property (@(posedge clk) disable iff (!rst_n) state == PW_DONE |-> !req_valid);
+
+endmodule
