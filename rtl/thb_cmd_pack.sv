@@ -1,0 +1,263 @@
+module thb_cmd_pack
+  import thb_pkg::*;
+(
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  thb_row_cand_t [NUM_ROW_CAND-1:0]                   row_cand,
+    input  thb_col_cand_t [NUM_COL_CAND-1:0]                   col_cand,
+    input  logic          [NUM_ROW_CAND-1:0][   NUM_SLOTS-1:0] row_ok,
+    input  logic          [NUM_COL_CAND-1:0][   NUM_SLOTS-1:0] col_ok,
+    input  logic          [    NUM_CAND-1:0][    NUM_CAND-1:0] pair_cross,
+    input  logic          [NUM_ROW_CAND-1:0][NUM_COL_CAND-1:0] pair_same,
+    input  logic          [      NUM_PC-1:0]                   rd_room,
+    output logic          [NUM_ROW_CAND-1:0]                   row_issue,
+    output logic          [NUM_COL_CAND-1:0]                   col_issue,
+    output logic          [NUM_COL_CAND-1:0]                   col_in_slot1,
+    output thb_row_slot_t [   NUM_SLOTS-1:0]                   issue_row,
+    output thb_col_slot_t [   NUM_SLOTS-1:0]                   issue_col
+);
+
+  typedef logic [NUM_ROW_CAND-1:0] row_vec_t;
+  typedef logic [NUM_COL_CAND-1:0] col_vec_t;
+  typedef col_vec_t [NUM_ROW_CAND:0] col_options_t;
+  typedef row_vec_t [NUM_COL_CAND:0] row_options_t;
+
+  // maintenance and init first, then ACT ahead of PRE, the PC in turn first
+  function automatic row_vec_t pick_row(input row_vec_t eligible, input logic turn);
+    int unsigned order[NUM_ROW_CAND];
+    row_vec_t    pick;
+    order[0] = RC_MAINT;
+    order[1] = RC_INIT;
+    order[2] = turn ? RC_ACT1 : RC_ACT0;
+    order[3] = turn ? RC_ACT0 : RC_ACT1;
+    order[4] = turn ? RC_PRE1 : RC_PRE0;
+    order[5] = turn ? RC_PRE0 : RC_PRE1;
+    pick = '0;
+    for (int rank = NUM_ROW_CAND - 1; rank >= 0; rank--) begin
+      if (eligible[order[rank]]) begin
+        pick = '0;
+        pick[order[rank]] = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic col_vec_t pick_col(input col_vec_t eligible, input logic turn);
+    int unsigned order[NUM_COL_CAND];
+    col_vec_t    pick;
+    order[0] = CC_INIT;
+    order[1] = turn ? CC_PC1 : CC_PC0;
+    order[2] = turn ? CC_PC0 : CC_PC1;
+    pick = '0;
+    for (int rank = NUM_COL_CAND - 1; rank >= 0; rank--) begin
+      if (eligible[order[rank]]) begin
+        pick = '0;
+        pick[order[rank]] = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  // the last option stands for an empty slot on the other bus
+  function automatic col_vec_t select_col(input row_vec_t select, input col_options_t options);
+    col_vec_t pick;
+    pick = options[NUM_ROW_CAND] & {NUM_COL_CAND{select == '0}};
+    for (int unsigned i = 0; i < NUM_ROW_CAND; i++) begin
+      pick |= options[i] & {NUM_COL_CAND{select[i]}};
+    end
+    return pick;
+  endfunction
+
+  function automatic row_vec_t select_row(input col_vec_t select, input row_options_t options);
+    row_vec_t pick;
+    pick = options[NUM_COL_CAND] & {NUM_ROW_CAND{select == '0}};
+    for (int unsigned j = 0; j < NUM_COL_CAND; j++) begin
+      pick |= options[j] & {NUM_ROW_CAND{select[j]}};
+    end
+    return pick;
+  endfunction
+
+  function automatic logic is_read(input thb_col_cmd_e cmd);
+    return cmd == COL_RD || cmd == COL_RDA;
+  endfunction
+
+  logic                         row_turn;
+  logic                         col_turn;
+  row_vec_t                     row_offer;
+  col_vec_t                     col_offer;
+  row_vec_t                     row_cross0;
+  col_vec_t                     col_cross0;
+  col_options_t                 col_pick0_if;
+  col_options_t                 col_pick1_if;
+  row_options_t                 row_pick1_if;
+  logic                         act_in_slot0;
+  row_vec_t                     row_pick0;
+  row_vec_t                     row_pick1;
+  col_vec_t                     col_pick0;
+  col_vec_t                     col_pick1;
+  row_vec_t     [NUM_SLOTS-1:0] row_pick;
+  col_vec_t     [NUM_SLOTS-1:0] col_pick;
+  row_vec_t                     row_is_act;
+  row_vec_t     [NUM_SLOTS-1:0] row_legal;
+  col_vec_t     [NUM_SLOTS-1:0] col_legal;
+
+  // offers, reads only with room in the tag FIFO
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ROW_CAND; i++) begin
+      row_offer[i]  = row_cand[i].valid;
+      row_is_act[i] = row_cand[i].cmd == ROW_ACT;
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        row_legal[s][i] = row_ok[i][s];
+      end
+    end
+    for (int unsigned j = 0; j < NUM_COL_CAND; j++) begin
+      col_offer[j] = col_cand[j].valid && !(is_read(col_cand[j].cmd) && !rd_room[col_cand[j].pc]);
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        col_legal[s][j] = col_ok[j][s];
+      end
+    end
+  end
+
+  // slot 0, with the column pick made for each row pick at once
+  always_comb begin
+    for (int unsigned i = 0; i <= NUM_ROW_CAND; i++) begin
+      col_vec_t blocked;
+      blocked = (i < NUM_ROW_CAND) ? pair_same[i] : '0;
+      col_pick0_if[i] = pick_col(col_offer & col_legal[0] & ~blocked, col_turn);
+    end
+  end
+
+  assign row_pick0    = pick_row(row_offer & row_legal[0], row_turn);
+  assign act_in_slot0 = |(row_pick0 & row_is_act);
+  assign col_pick0    = select_col(row_pick0, col_pick0_if);
+
+  // what the slot 0 picks forbid in slot 1
+  always_comb begin
+    row_cross0 = '0;
+    col_cross0 = '0;
+    for (int unsigned i = 0; i < NUM_ROW_CAND; i++) begin
+      row_cross0 |= {NUM_ROW_CAND{row_pick0[i]}} & pair_cross[i][NUM_ROW_CAND-1:0];
+      col_cross0 |= {NUM_COL_CAND{row_pick0[i]}} & pair_cross[i][NUM_CAND-1:NUM_ROW_CAND];
+    end
+    for (int unsigned j = 0; j < NUM_COL_CAND; j++) begin
+      col_cross0 |= {NUM_COL_CAND{col_pick0[j]}} & pair_cross[NUM_ROW_CAND+j][NUM_CAND-1:NUM_ROW_CAND];
+    end
+  end
+
+  // row slot 1, empty behind an ACT, picked for each column pick of slot 0
+  always_comb begin
+    row_vec_t base;
+    base = row_offer & row_legal[1] & ~row_pick0 & ~row_cross0 & {NUM_ROW_CAND{!act_in_slot0}};
+    for (int unsigned j = 0; j <= NUM_COL_CAND; j++) begin
+      row_vec_t blocked;
+      blocked = (j < NUM_COL_CAND) ? pair_cross[NUM_ROW_CAND+j][NUM_ROW_CAND-1:0] : '0;
+      row_pick1_if[j] = pick_row(base & ~blocked, row_turn);
+    end
+  end
+
+  assign row_pick1 = select_row(col_pick0, row_pick1_if);
+
+  // column slot 1, picked for each row pick of slot 1
+  always_comb begin
+    col_vec_t base;
+    base = col_offer & col_legal[1] & ~col_pick0 & ~col_cross0;
+    for (int unsigned i = 0; i <= NUM_ROW_CAND; i++) begin
+      col_vec_t blocked;
+      blocked = (i < NUM_ROW_CAND) ? pair_same[i] : '0;
+      col_pick1_if[i] = pick_col(base & ~blocked, col_turn);
+    end
+  end
+
+  assign col_pick1 = select_col(row_pick1, col_pick1_if);
+
+  // placed commands
+  assign row_pick = {row_pick1, row_pick0};
+  assign col_pick = {col_pick1, col_pick0};
+  assign col_in_slot1 = col_pick1;
+  assign row_issue = row_pick0 | row_pick1;
+  assign col_issue = col_pick0 | col_pick1;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      logic [$bits(thb_row_slot_t)-1:0] row_bits;
+      logic [$bits(thb_col_slot_t)-1:0] col_bits;
+      row_bits = '0;
+      col_bits = '0;
+      for (int unsigned i = 0; i < NUM_ROW_CAND; i++) begin
+        row_bits |= {$bits(thb_row_slot_t) {row_pick[s][i]}} &
+            {row_cand[i].cmd, row_cand[i].pc, row_cand[i].bank, row_cand[i].row};
+      end
+      for (int unsigned j = 0; j < NUM_COL_CAND; j++) begin
+        col_bits |= {$bits(thb_col_slot_t) {col_pick[s][j]}} &
+            {col_cand[j].cmd, col_cand[j].pc, col_cand[j].bank, col_cand[j].col, col_cand[j].mr_op};
+      end
+      issue_row[s] = thb_row_slot_t'(row_bits);
+      issue_col[s] = thb_col_slot_t'(col_bits);
+    end
+  end
+
+  // PC turn alternates every cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_turn <= 1'b0;
+      col_turn <= 1'b0;
+    end else begin
+      row_turn <= !row_turn;
+      col_turn <= !col_turn;
+    end
+  end
+
+  // assertions
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_assert
+    a_one_row_per_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(row_pick[s]));
+    a_one_col_per_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(col_pick[s]));
+    a_row_pick_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (row_pick[s] & ~(row_offer & row_legal[s])) == '0);
+    a_col_pick_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (col_pick[s] & ~(col_offer & col_legal[s])) == '0);
+  end
+
+  a_row_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (row_pick0 & row_pick1) == '0);
+  a_col_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (col_pick0 & col_pick1) == '0);
+  a_act_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_row[0].cmd == ROW_ACT |-> issue_row[1].cmd == ROW_NOP);
+
+  for (genvar a = 0; a < NUM_CAND; a++) begin : g_cross_assert
+    for (genvar b = 0; b < NUM_CAND; b++) begin : g_b
+      if (a < NUM_ROW_CAND && b < NUM_ROW_CAND) begin : g_rr
+        a_cross :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(row_pick0[a] && row_pick1[b] && pair_cross[a][b]));
+      end else if (a < NUM_ROW_CAND) begin : g_rc
+        a_cross :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(row_pick0[a] && col_pick1[b-NUM_ROW_CAND] && pair_cross[a][b]));
+      end else if (b < NUM_ROW_CAND) begin : g_cr
+        a_cross :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(col_pick0[a-NUM_ROW_CAND] && row_pick1[b] && pair_cross[a][b]));
+      end else begin : g_cc
+        a_cross :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(col_pick0[a-NUM_ROW_CAND] && col_pick1[b-NUM_ROW_CAND] && pair_cross[a][b]));
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_ROW_CAND; i++) begin : g_same_assert
+    for (genvar j = 0; j < NUM_COL_CAND; j++) begin : g_j
+      a_same :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(((row_pick0[i] && col_pick0[j]) || (row_pick1[i] && col_pick1[j])) &&
+            pair_same[i][j]));
+    end
+  end
+
+endmodule
