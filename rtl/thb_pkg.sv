@@ -36,7 +36,6 @@ package thb_pkg;
   localparam int unsigned LINE_COL_WIDTH = 4;
   localparam int unsigned ATOM_COL_WIDTH = 5;
   localparam int unsigned MAX_BANK_WIDTH = 5;
-  localparam int unsigned MAX_BANKS = 1 << MAX_BANK_WIDTH;
   localparam int unsigned MAX_ROW_WIDTH = 15;
   localparam int unsigned MR_INDEX_WIDTH = 4;
   localparam int unsigned NUM_MR = 1 << MR_INDEX_WIDTH;
@@ -113,12 +112,10 @@ package thb_pkg;
   } thb_power_e;
 
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
-  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 
   localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
-  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
 
   // AXI4 slave port

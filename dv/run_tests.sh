@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# usage: SIM=... SEED_OPT=... TOP_OPT=... BUILD=dir JOBS=n run_tests.sh LIST
+set -u
+list=$1
+known=dv/known_issues.txt
+mkdir -p "$BUILD"
+
+run_one() {
+  local name=$1 seed=$2
+  shift 2
+  local tag="$name.$seed" files top param
+  for param in "$@"; do tag="$tag.${param#-G}"; done
+  case $name in
+    unit_*)
+      files=dv/unit/${name#unit_}/files.f
+      top=$(sed -n 's/^\/\/ top: *//p' "$files" | head -n 1)
+      ;;
+    *)
+      files=dv/tb.f
+      top=tb
+      ;;
+  esac
+  local log=$BUILD/$tag.log
+  timeout 900 $SIM -f "$files" $TOP_OPT "$top" $SEED_OPT "$seed" "$@" "+TEST=$name" >"$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log"; then
+    echo "PASS $tag"
+  else
+    echo "FAIL $tag rc=$rc log=$log"
+  fi
+  grep -h "^TARGET" "$log" | sed "s/^/  /"
+}
+export -f run_one
+
+grep -vE '^\s*(#|$)' "$list" |
+  xargs -P "$JOBS" -I{} bash -c 'run_one {}' >"$BUILD/results.txt"
+
+sort "$BUILD/results.txt"
+
+passed=0
+failed=0
+known_failed=0
+while read -r verdict tag rest; do
+  name=${tag%%.*}
+  case $verdict in
+    PASS) passed=$((passed + 1)) ;;
+    FAIL)
+      if [ -f "$known" ] && grep -q "^$name " "$known"; then
+        known_failed=$((known_failed + 1))
+        echo "known issue: $tag: $(grep "^$name " "$known" | cut -d' ' -f2-)"
+      else
+        failed=$((failed + 1))
+      fi
+      ;;
+  esac
+done < <(grep -E '^(PASS|FAIL) ' "$BUILD/results.txt")
+
+echo "known failing tests: $known_failed"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ] && [ $((passed + known_failed)) -gt 0 ]
