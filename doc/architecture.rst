@@ -1,0 +1,384 @@
+Taupe-HBMC architecture
+=======================
+
+The controller is built from seven units and a RAM wrapper around one
+package, ``thb_pkg``, which holds the configuration struct, the command enums
+and every struct that crosses a unit boundary. A line request travels from the
+AXI front end to the scheduler of its pseudo-channel, which offers command
+candidates. The timing
+engine rates every candidate for both slots of the cycle, the command path
+places the legal ones into the PHY slots, and read data comes back through the
+command path and the ECC decoder into the front end's reorder buffer.
+
+::
+
+              line requests             candidates
+   AXI4 --> front end -------> scheduler ---------> command path --> PHY
+            (map, WDB, ROB)    PC0, PC1    <------- (slots, staging,
+               ^                 ^   ^      issued   capture)   <-- read data
+               |                 |   |                 ^   ^
+               +---- read lines -+---+-- ECC encode/decode +
+                                 |                         |
+   APB --> registers, init --> refresh and power --> timing engine
+
+Units
+-----
+
+==========================  ==============  ===================================================================
+unit                        module          contents
+==========================  ==============  ===================================================================
+AXI4 front end              thb_axi_fe      AR queue (64 bursts), AW queue (32 bursts), address map, burst
+                                            splitting, write data buffer (WDB), reorder buffer (ROB), forward
+                                            buffer, B queue, error responses
+transaction scheduler       thb_sched       one per pseudo-channel with read and write queues, per-line chain,
+                                            forwarding decision, FR-FCFS selection with an age cap, page
+                                            policy, read and write modes, RMW sequencing, candidates
+timing engine               thb_timing      bank state, timing counters, tFAW windows, power state, legality
+                                            of every candidate in each slot
+refresh and power manager   thb_refresh     refresh timers and debt, TEMP rate, refresh blocking, power-down,
+                                            self-refresh, CATTRIP shutdown
+command and data path       thb_cmd_path    slot packing, PHY outputs, write staging and placement at WL,
+                                            read capture, line assembly
+ECC and parity              thb_ecc         SECDED encoders and decoders, poison, error counters and logs
+register file and init      thb_regs        APB slave, registers, interrupt, init sequence
+RAM wrapper                 thb_ram_1r1w    every RAM of the design, 1R1W with a registered read
+==========================  ==============  ===================================================================
+
+Time base and issue
+-------------------
+
+A slot is one HBM CK, and a cycle of ``clk`` holds slot 0 and slot 1. Every
+counter in the design counts slots and advances by 2 a cycle. Commands that the
+command path places in cycle n are registered and appear on ``phy_req`` in
+cycle n + 1. All timing is relative, so the units reason in issue cycles, and
+the device sees the same spacing one cycle later.
+
+Because every timing register is at least 2, a command in slot 0 can affect
+slot 1 of the same cycle only by forbidding it. This relation depends on the
+command types, pseudo-channels and banks of the two commands alone, so it is a
+fixed table and needs no counter arithmetic within a cycle.
+
+Front end
+---------
+
+The AR and AW channels are registered and the address is decoded in one stage.
+Bursts wait in the AR queue (64 entries) and AW queue (32 entries) of flops
+until they complete, so the acceptance limits do not depend on burst length.
+A splitter per direction turns the oldest burst into one line request a cycle
+with an atom mask. A read takes a ROB slot when it is split, and splitting
+pauses while the ROB is full. A W beat takes a WDB slot, and W stalls while the
+WDB is full. A write line request enters its scheduler once its beat is in the
+WDB. A beat with no strobes is completed at once and keeps no WDB slot.
+
+The ROB holds 64 lines. Its data is stored per pseudo-channel in two RAMs so
+that each capture path has its own write port. R beats of one ID leave in AR
+order, and a line that is the next one for its ID bypasses the ROB RAM into
+the R register when R is free. B responses leave in AW order once the last line
+request of the burst has entered a scheduler.
+
+The forward buffer holds four lines. On a forward from a scheduler, the front
+end copies the WDB line into a free entry and completes the ROB slot from it.
+The forward is recorded against its WDB slot in the cycle of the pulse, before
+the copy, so that a release of the slot cannot overtake it.
+One entry is kept free for each pseudo-channel so that ``fwd_ready`` can be a
+registered signal. A WDB slot is freed when the command path releases it and no
+forward copy from it is pending.
+
+Scheduler
+---------
+
+Queues and chain
+~~~~~~~~~~~~~~~~
+
+Each pseudo-channel has a read queue and a write queue of QUEUE_DEPTH entries
+in flops. An entry holds the bank, row, line column, atom mask, ROB or WDB
+slot, state, age and its chain predecessor. On insertion the line is compared
+with every entry of both queues, and the new entry links to the youngest
+pending entry of the same line. It may not issue its first column command until
+the predecessor has issued its last. An entry inserted in the same cycle as its
+predecessor's last column command issues sees that issue. A read and a write
+of one line that arrive in the same cycle are ordered read first, and the write
+links behind the read. Same-line reads are chained too, which keeps one
+predecessor per entry.
+
+A read whose predecessor is a write that is full for every atom of the read is
+forwarded when ``fwd_ready`` is high. The scheduler pulses ``fwd`` and the read
+takes no queue entry. Otherwise the read is queued behind the write.
+
+Selection
+~~~~~~~~~
+
+Selection is FR-FCFS in two registered stages, a ready stage and a pick stage,
+in front of three candidate registers (column, ACT and PRE). The priority is:
+
+#. A request older than ``AGE_CAP`` cycles.
+#. Column commands to open rows, oldest first.
+#. The ACT and PRE that the oldest waiting requests need.
+
+The pick skips entries that already sit in a candidate register or issued in
+the previous cycle. A candidate register loads the next pick at the edge that
+ends the cycle in which its command issues, so a pseudo-channel can issue a
+column command every cycle. A request inserted into an empty queue is loaded
+straight into the candidate register, unless its line has a pending
+predecessor.
+
+The ACT pick takes the oldest request whose bank is closed, is not blocked for
+refresh and has ``act_soon`` set. An ACT offer is held while only limits of the
+pseudo-channel or channel block it (tRRD, tRREFD, tFAW, the row bus). It is
+replaced if its own bank becomes blocked or no longer needs it. An ACT
+therefore leaves in the first slot the timing engine allows. The PRE candidate
+is a bank open to a row that no waiting request hits and that the oldest
+waiting request needs. It is never a bank with a column candidate or with a
+line half issued.
+
+A line's column commands go out on consecutive column turns of the
+pseudo-channel, atom 0 first, and only the last may carry auto-precharge. The
+page policy decides auto-precharge. Open paging never sets it, closed paging
+always does, and adaptive paging sets it when no queued request of the
+pseudo-channel hits the same row.
+
+Read and write modes
+~~~~~~~~~~~~~~~~~~~~
+
+Each pseudo-channel is in read mode or write mode.
+
+==================================================================  ==========
+condition                                                           mode
+==================================================================  ==========
+write queue at ``WR_HIGH`` or above                                 write
+WDB count at ``WDB_HIGH`` or above and this PC holds writes         write
+read queue empty and writes waiting                                 write
+a write past the age cap                                            write
+write queue at ``WR_LOW`` or below and reads waiting                read
+a read past the age cap                                             read
+no write can issue and reads waiting                                read
+==================================================================  ==========
+
+When aged reads and aged writes both wait, the mode follows the oldest aged
+request whose chain predecessor has issued. The mode is then held until that
+request and a batch of at least 4 column commands have issued. RMW reads issue
+in either mode.
+
+Once a request passes the age cap, no younger request may open a row or issue
+a hit in its bank until it has issued. Writes that hold a staging register and
+the second command of a line already started are exempt.
+
+Write staging
+~~~~~~~~~~~~~
+
+Each pseudo-channel has two staging registers in the command path. The
+scheduler loads an idle one for the oldest write whose chain predecessor has
+issued, and never loads the same register in two consecutive cycles. In ECC
+mode the atoms that are not full are merge atoms. For each, an RMW read (a RD
+tagged with the staging register) is offered. A WR is offered only when its
+staging register is ready. Staging never waits for a write that cannot issue,
+because holders are exempt from the age block.
+
+Timing engine
+-------------
+
+The timing engine is the single authority on issue. It keeps the bank state
+with the open row of every bank, per-bank earliest slots for ACT, PRE and column
+commands, per pseudo-channel earliest ACT, RD and WR, the last four ACT slots
+for tFAW and the refresh times, and per channel the row bus, the power state,
+the power-state exits and tMRD. Its state changes only through the commands
+that the command path reports as issued.
+
+Legality is made fast by precomputation. In each cycle, every counter computes
+its legal-in-slot-0 and legal-in-slot-1 bits for the next cycle, once assuming
+that nothing issues and once for each command that can issue, and registers
+them. The issued commands select among them late. A candidate's legality in the
+current cycle is then a few multiplexed flop bits and an AND.
+
+Command and data path
+---------------------
+
+The packer places at most one row and one column command per slot, using only
+the timing engine's answers. Refresh and power commands and init commands come
+first, then the schedulers. When both pseudo-channels offer a column command,
+they take alternate slots. The slot after an ACT on the row bus stays empty.
+
+Write data is placed at WL from the staging registers through a small queue of
+scheduled sends per pseudo-channel, so no delay line of WL cycles of data is
+needed. At most ceil((WL + 2) / 2) + 1 writes per pseudo-channel are in flight
+between issue and data. Read capture keeps a tag FIFO per pseudo-channel,
+pushed when a RD issues and popped when its atom arrives. A captured atom goes
+through the ECC decoder in one registered stage and is assembled into a line.
+A line goes to the ROB, and an RMW atom is merged into its staging register
+under the strobes.
+
+Refresh and power manager
+-------------------------
+
+The manager keeps one interval counter and one debt per pseudo-channel and
+reads the TEMP rate each cycle. It offers one maintenance candidate at a time
+(PRE, PREA, REF, REFSB, PDE, PDX, SRE, SRX) and holds it until it issues. At
+urgency it raises ``ref_block`` for the banks concerned, closes them and issues
+the refresh. It also decides power-down and self-refresh entry from the idle
+outputs of the front end, schedulers and command path, and runs the CATTRIP
+shutdown.
+
+Register file and init sequencer
+--------------------------------
+
+The register file decodes APB without wait states and drives the run-time
+configuration struct ``thb_rcfg_t``. The init sequencer offers its PREA and MRS
+commands as ordinary candidates and waits for each to issue, so the timing
+engine enforces their spacing.
+
+Unit interfaces
+---------------
+
+Candidates and issue
+~~~~~~~~~~~~~~~~~~~~
+
+Every command source holds its candidate in a register. A candidate is a valid
+bit, the command and its fields. A source keeps an offer stable until it
+issues, unless its own unit gives a reason to withdraw it.
+
+==============  =============  =====================================================
+index           signal         source
+==============  =============  =====================================================
+row 0, 2        row_cand       ACT of the PC0 and PC1 scheduler (RC_ACT0, RC_ACT1)
+row 1, 3        row_cand       PRE of the PC0 and PC1 scheduler (RC_PRE0, RC_PRE1)
+row 4           row_cand       refresh and power manager (RC_MAINT)
+row 5           row_cand       init sequencer (RC_INIT)
+column 0, 1     col_cand       PC0 and PC1 scheduler (CC_PC0, CC_PC1)
+column 2        col_cand       init sequencer (CC_INIT)
+==============  =============  =====================================================
+
+The timing engine answers combinationally from its flops and the candidate
+fields.
+
+===============================  ==========================================================================
+signal                           meaning
+===============================  ==========================================================================
+row_ok[i][s], col_ok[j][s]       the candidate issued alone in slot s of this cycle obeys every rule, given
+                                 every command issued in earlier cycles. Slot 1 assumes slot 0 is empty.
+pair_cross[a][b]                 candidate a in slot 0 forbids candidate b in slot 1. Row candidates are
+                                 indices 0 to 5 and column candidates 6 to 8.
+pair_same[r][c]                  row candidate r and column candidate c cannot share a slot
+bank_open[p][b], bank_row[p][b]  bank state after every command issued in earlier cycles, registered
+act_soon[p][b]                   bank-level limits alone allow an ACT to the bank within two cycles
+===============================  ==========================================================================
+
+``act_soon`` covers the bank being closed, tRP, tRC, the refresh times and the
+power state, and leaves out tRRD, tRREFD, tFAW and the row bus.
+
+The command path picks at most one row and one column command per slot, each
+legal in its slot, with no ``pair_cross`` between a slot 0 pick and a slot 1
+pick on either bus and no ``pair_same`` within a slot. ``row_issue`` and
+``col_issue`` are combinational in the same cycle, and ``issue_row`` and
+``issue_col`` report the placed commands to the timing engine, with NOP in an
+empty slot.
+
+Front end and schedulers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================  ===============  ===================================================================
+signal              direction        meaning
+==================  ===============  ===================================================================
+rd_req, wr_req      front end out    mapped line request (pc, hashed bank, row, line column, atom mask,
+                                     ROB or WDB slot, and for writes the full mask)
+rd_req_valid[p]     front end out    high only for p equal to the request's pc
+rd_req_ready[p]     scheduler out    from registered state, never from the valid
+fwd[p]              scheduler out    one-cycle pulse with ROB and WDB slots of a forwarded read
+fwd_ready[p]        front end out    registered, a forward can be taken this cycle
+wdb_count           front end out    occupied WDB slots, registered
+idle                each unit out    nothing outstanding in the unit
+==================  ===============  ===================================================================
+
+The atom mask is never zero. The full mask marks atoms whose 32 strobes are
+all set.
+
+Staging, WDB port and capture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========================  =================  ==============================================================
+signal                    direction          meaning
+========================  =================  ==============================================================
+stg_load[p]               scheduler out      one-cycle pulse that loads staging register ``stage`` from WDB slot
+                                             ``wdb``, with the atoms to write and the merge atoms
+stg_idle[p][k]            command path out   register k holds nothing. Low from the cycle after its load
+                                             until its last write data has been sent.
+stg_ready[p][k]           command path out   register k holds merged, encoded data. High until its last
+                                             column command issues.
+wdb_rd_valid, _slot       command path out   read request on the shared WDB port
+wdb_rd_ready              front end out      request granted this cycle
+wdb_rd_data_valid, _data  front end out      line data one cycle after the grant
+wdb_release_valid, _slot  command path out   the line's last write data has been sent
+rd_line[p]                command path out   assembled line with ROB slot, data and error flag
+========================  =================  ==============================================================
+
+An RMW read is a RD candidate with ``tag.rmw`` set and ``tag.stage`` naming the
+staging register. WR and WRA candidates carry the stage, atom, last flag and
+WDB slot in their tag. For a WR placed in slot s of cycle n, the data leaves at
+absolute PHY slots T + WL and T + WL + 1 with T = 2(n + 1) + s.
+
+ECC
+~~~
+
+Codeword k of an atom is ``data[64k +: 64]`` with ``check[8k +: 8]``.
+``enc_check`` gives the check bits of ``enc_data`` combinationally, replaced by
+the poison value for every codeword with ``enc_poison`` set. The decoder takes
+``dec_in`` and returns ``dec_out`` with per-codeword CE and UE flags one cycle
+later. ``rmw_err[p]`` pulses with the address when an RMW read finds an
+uncorrectable codeword.
+
+Refresh and power
+~~~~~~~~~~~~~~~~~
+
+While ``ref_block[p][b]`` is high, the scheduler offers no ACT and no first
+column command of a new line to bank b. The maintenance candidate is held until
+``maint_issue``. ``stat.shutdown`` tells the front end to refuse new requests.
+Power-state decisions use the idle outputs of the front end, schedulers and
+command path.
+
+Storage
+-------
+
+====================  ================================================  ===============================
+store                 size                                              kind
+====================  ================================================  ===============================
+AR and AW queues      64 and 32 bursts                                  flops
+WDB                   32 lines of 512 data and 64 strobe bits           1R1W RAM
+ROB data              64 lines per pseudo-channel                       two 1R1W RAMs of 64 x 512
+forward buffer        4 lines                                           flops
+write staging         2 encoded lines per pseudo-channel                flops
+scheduler queues      2 x 2 x QUEUE_DEPTH entries                       flops with CAM compare
+====================  ================================================  ===============================
+
+The RAM wrapper keeps arrays up to 4,096 bits in flops and maps larger arrays
+to the ASAP7 1R1W register-file macros, tiled across width and depth.
+
+Latency budget
+--------------
+
+The idle read latency limit is ceil(RL/2) + 10 cycles from the AR handshake to
+the first R beat, for a read that hits an open row.
+
+==============================================  ======
+step                                            cycles
+==============================================  ======
+AR register and address decode                  1
+ROB allocation and empty-queue insertion        1
+packing and the PHY command register            1
+read latency                                    ceil(RL/2)
+capture of the first slot word                  1
+second slot word                                1
+ECC decode                                      1
+ROB bypass into the R register                  1
+spare for pipelining                            3
+==============================================  ======
+
+A read to a closed bank adds ceil(tRCD/2) cycles.
+
+Throughput
+----------
+
+Peak data is one line a cycle, one atom per pseudo-channel. The front end
+splits one line request a cycle on each path and returns one line a cycle from
+the ROB. Each scheduler can issue one column command a cycle, and its selection
+over up to 64 entries is split into the ready and pick stages. Any path that
+does not meet 2.35 ns at the slow ASAP7 corner is pipelined, keeping the ACT
+rule of `Selection`_.

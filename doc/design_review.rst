@@ -1,0 +1,189 @@
+Taupe-HBMC design review
+========================
+
+Each row below is a case that failed on an earlier form of the architecture,
+with the change that fixed it and the tests or runs that cover it. Rows DR-11
+to DR-14 settle cases that the architecture left open, and rows DR-15 to DR-18
+come from the Murphi models, whose counterexamples are described in the
+interface specification, section Model checking. Test names are top-level
+tests of the testbench unless the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason
+     - covered by
+   * - DR-1
+     - Refresh falls due under a stream of page hits to the bank. Each RD moves
+       the bank's earliest PRE to RD + tRTP (WR + WL + 2 + tWR for writes), so
+       the PRE never becomes legal, the refresh never issues and the debt runs
+       past its limit.
+     - data loss
+     - An urgent refresh also blocks new column commands to the banks
+       concerned, and a line already started finishes. The time to close is
+       then bounded, and the register rule on the refresh interval uses that
+       bound.
+     - ``test_dr01_refresh_under_hits`` (all-bank and per-bank), the
+       refresh-debt proof
+   * - DR-2
+     - With ECC on and partial writes, write mode is entered, but RMW reads
+       were only scheduled in read mode, so no write becomes eligible, the
+       write queue never falls to the low watermark and the channel hangs. A
+       lone partial write on an idle channel hangs the same way.
+     - deadlock
+     - RMW reads issue in either mode, and write mode ends when no write can
+       issue and reads wait.
+     - ``test_dr02_lone_partial_write``, ``test_dr02_narrow_write_burst``
+       (32 beats of 8 bytes), ``test_dr02_strided_partial_writes`` (24
+       writes with reads flowing)
+   * - DR-3
+     - A write passes the age cap in read mode and blocks its bank while no
+       write-mode trigger holds. Reads to that bank fill the queue and the ROB,
+       and AR stalls. An aged read in write mode fails the same way. Younger
+       writes can also hold both staging registers while the aged write cannot
+       get one.
+     - deadlock
+     - A request past the age cap forces the mode it needs. Staging goes to
+       the oldest writes whose chain predecessor has issued, and holders are
+       exempt from the age block.
+     - ``test_dr03_aged_write``, ``test_dr03_aged_read``,
+       ``test_dr03_staging_starvation``
+   * - DR-4
+     - Writes alternate pseudo-channels, so each write queue holds 16 of the
+       WDB's 32 lines, below a high watermark of 24. Neither pseudo-channel
+       drains while reads flow, and W stalls without limit.
+     - deadlock
+     - A WDB-wide high watermark forces write mode on every pseudo-channel that
+       holds writes, and the per-channel watermarks are limited to 32.
+     - ``test_dr04_wdb_watermark`` (32 or more sequential writes under a
+       random read stream, B within a bound)
+   * - DR-5
+     - A refresh PRE and a hit RD to the same bank are both legal in slot 0 and
+       are placed in one slot, breaking tRTP. A PREA against any RD or WR of
+       the pseudo-channel fails the same way.
+     - timing violation
+     - The pair table covers a row and a column command in one slot and every
+       slot 0 command against every slot 1 command on either bus. The
+       scheduler offers no PRE to a bank it offers a column command to.
+     - timing-engine unit test of every pair, ``test_dr05_pre_against_read``,
+       the device checker in every test, the timing proof
+   * - DR-6
+     - The ACT candidate is the oldest request, held until it issues. While its
+       bank is inside tRC or refresh, the whole pseudo-channel waits. Random
+       reads reach about 80% of the activate limit, and an idle bank's ACT
+       leaves up to 40 slots late.
+     - target missed
+     - The ACT pick takes the oldest request whose bank allows an ACT within
+       the pipeline latency. The offer is held only while limits of the
+       pseudo-channel or channel block it, and is replaced when its bank
+       becomes blocked.
+     - ``test_target_act_earliest``, ``test_target_random_read``
+   * - DR-7
+     - With the ready and pick stages behind the issue feedback, selection is a
+       loop of three cycles. Each pseudo-channel issues 2 reads in 3 cycles
+       (67% of the bus), ACTs are 6 slots apart instead of tRRD = 4, and the
+       latency budget has no margin.
+     - target missed
+     - The pick skips entries in a candidate register or issued in the last
+       cycle, the candidate register reloads in the issue cycle, and an
+       empty-queue bypass loads the candidate register at insertion.
+     - ``test_target_streaming``, ``test_dr07_act_spacing``,
+       ``test_target_idle_latency``
+   * - DR-8
+     - Every beat takes a ROB slot and AR stalls when the ROB is full, so
+       16-beat bursts allow only 4 outstanding reads instead of 64.
+     - capability missed
+     - An AR queue of 64 bursts and an AW queue of 32 bursts give the stated
+       acceptance. The ROB stays at 64 lines.
+     - ``test_dr08_outstanding_bursts`` (64 long reads and 32 writes accepted
+       before the first response)
+   * - DR-9
+     - CATTRIP arrives in self-refresh with an accepted read or posted write
+       pending. The channel stayed in self-refresh, so the read never returns
+       and the write is lost.
+     - deadlock and data loss
+     - The channel leaves power-down or self-refresh to drain pending
+       requests, then closes the pages and stops.
+     - ``test_dr09_cattrip_self_refresh``, ``test_dr09_cattrip_power_down``,
+       ``test_cattrip_writes_in_flight``
+   * - DR-10
+     - A reset in mid-traffic forgets an in-flight REF (tRFC), an open bank or
+       self-refresh. The next init sequence then breaks the device's timing or
+       talks to a device with CKE low.
+     - protocol violation
+     - The controller owns the device reset through the PHY interface. Every
+       reset resets the device, and init starts from its reset state.
+     - ``test_dr10_reset_in_refresh``, ``test_dr10_reset_in_writes``,
+       ``test_dr10_reset_in_self_refresh``, each ending with an access in the
+       first cycle it is allowed
+   * - DR-11
+     - The read of an RMW finds a double-bit error. Poisoning the whole atom
+       would destroy codewords that decoded correctly or that the write
+       replaces completely.
+     - data loss
+     - Only codewords that decoded uncorrectable and are not completely
+       overwritten are poisoned. Every other codeword is merged and encoded
+       normally.
+     - ``test_dr11_rmw_double_bit``
+   * - DR-12
+     - A read and a write of the same line enter one pseudo-channel in the same
+       cycle, and neither finds the other in the queues. The two are unordered,
+       and a later read of the line may link behind the read alone. That read
+       can then return old data although its AR came after the write's B.
+     - wrong data
+     - The read is ordered first, and the write links behind it.
+     - ``test_dr12_same_cycle_read_write``, the ordering model
+   * - DR-13
+     - Aged reads and aged writes wait at once, and each forces its own mode.
+       The mode can flip every cycle without issuing either.
+     - livelock
+     - The mode follows the oldest aged request whose chain predecessor has
+       issued, and is held until that request and at least 4 column commands
+       have issued.
+     - ``test_dr13_aged_both_modes``
+   * - DR-14
+     - A W beat with all strobes low would take a queue entry for a write of
+       nothing, and its atom mask would be zero.
+     - protocol violation
+     - The front end completes the beat itself. It takes no queue entry or WDB
+       slot and counts towards the burst's B.
+     - ``test_dr14_zero_strobe_beat``
+   * - DR-15
+     - A read is forwarded from a full write that issues at once. The write's
+       data is sent and its WDB slot released before the front end has
+       recorded the forward, so the slot is freed and taken by a new write
+       before the copy.
+     - wrong data
+     - The front end records the forward against the WDB slot in the cycle of
+       the forward pulse.
+     - ``test_dr15_forward_release``, order.m
+   * - DR-16
+     - A read enters an empty read queue while older writes to its line wait
+       in the write queue. The empty-queue bypass loads it into the candidate
+       register, and it issues ahead of them.
+     - wrong data
+     - A request with a pending predecessor is not bypassed.
+     - ``test_dr16_bypass_behind_write``, pipe.m
+   * - DR-17
+     - A request is inserted in the cycle in which its predecessor on the line
+       issues its last column command. It links to the predecessor and waits
+       for a wake-up that has already happened, holding a pointer to an entry
+       that is then reused.
+     - deadlock or wrong data
+     - The architecture already lets the new entry see the issue, so it does
+       not wait. The model shows that this rule is needed.
+     - ``test_dr17_insert_at_issue`` (gap between the two requests swept
+       over 0 to 8 cycles), pipe.m
+   * - DR-18
+     - The ready stage is one cycle old, so the pick can choose the entry in
+       the candidate register or one that has just retired, and the candidate
+       register then holds a dead entry.
+     - wrong data
+     - The architecture already makes the pick skip the entry in the candidate
+       register and entries that issued in the previous cycle. The model shows
+       that both rules are needed.
+     - ``test_dr18_back_to_back_picks``, pipe.m
