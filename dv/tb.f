@@ -1,0 +1,11 @@
+--timescale 1ps/1ps
+-f rtl/thb.f
+-f rtl/models.f
++incdir+dv/tb
+dv/tb/tb_pkg.sv
+dv/tb/tb_rules_pkg.sv
+dv/tb/tb_if.sv
+dv/tb/tb_env_pkg.sv
+dv/tb/tb_phy.sv
+dv/tb/tb_checker.sv
+dv/tb/tb.sv
