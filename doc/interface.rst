@@ -361,9 +361,16 @@ SRE                             SRX                                 tCKE
 SRX                             any command                         tXS
 ==============================  ==================================  ==============================
 
-An RDA in slot T to a bank activated in slot A precharges that bank at
-P = max(T + tRTP, A + tRAS), and a WRA at P = max(T + WL + 2 + tWR, A + tRAS).
-Every rule from PRE then applies from slot P.
+An RDA or WRA precharges its bank in slot P, the earliest slot in which the
+ACT, RD and WR rules above would allow a PRE to that bank if the RDA were a RD
+and the WRA a WR. With A the slot of the ACT that opened the bank, R the slot
+of the latest RD or RDA to the bank since then and W that of the latest WR or
+WRA, the RDA or WRA itself included,
+
+P = max(A + tRAS, R + tRTP, W + WL + 2 + tWR)
+
+where the R or W term is left out when no such command was issued. Every rule
+from PRE then applies from slot P.
 
 The tFAW rule says that no window of tFAW consecutive slots holds more than
 four ACTs of one pseudo-channel. tRRD, tFAW, tCCD, tWTR and tRTW apply within a

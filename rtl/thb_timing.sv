@@ -52,14 +52,21 @@ module thb_timing
     return result;
   endfunction
 
+  // every until is two slots above its wait, from reset on
+  localparam slot_wait_t UNTIL_ZERO = {NUM_SLOTS{CW'(NUM_SLOTS)}};
+
+  // no command before the derived delays below have loaded
+  localparam int unsigned RESET_SLOTS = 2 * NUM_SLOTS;
+
   function automatic logic [CW-1:0] larger(input logic [CW-1:0] a, input logic [CW-1:0] b);
     return (a > b) ? a : b;
   endfunction
 
   // derived delays
-  // These are registered, in two stages, to take the adders off the issue path. They load in every
-  // cycle, reset included, and timing registers change only while the controller is disabled, so the
-  // lag is never seen.
+  // These are registered in two stages to take the adders off the issue path. After reset they are
+  // zero until the second cycle, so the tMRD counter starts RESET_SLOTS out and no command is legal
+  // before then. Timing registers change only while the controller is disabled, so no later lag is
+  // seen.
   logic [CW-1:0] write_recovery;
   logic [CW-1:0] write_to_read;
   logic [CW-1:0] read_to_write;
@@ -108,56 +115,106 @@ module thb_timing
   logic [CW-1:0] trp;
   logic [CW-1:0] trp_until;
 
-  always_ff @(posedge clk) begin
-    write_recovery <= CW'(rcfg.timing.wl) + CW'(NUM_SLOTS) + CW'(rcfg.timing.twr);
-    write_to_read <= larger(
-        CW'(rcfg.timing.tccd), CW'(rcfg.timing.wl) + CW'(NUM_SLOTS) + CW'(rcfg.timing.twtr)
-    );
-    read_to_write <= larger(CW'(rcfg.timing.tccd), CW'(rcfg.timing.trtw));
-    read_done <= CW'(rcfg.timing.rl) + CW'(NUM_SLOTS);
-    timing <= rcfg.timing;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_recovery <= '0;
+      write_to_read  <= '0;
+      read_to_write  <= '0;
+      read_done      <= '0;
+      timing         <= '0;
+    end else begin
+      write_recovery <= CW'(rcfg.timing.wl) + CW'(NUM_SLOTS) + CW'(rcfg.timing.twr);
+      write_to_read <= larger(
+          CW'(rcfg.timing.tccd), CW'(rcfg.timing.wl) + CW'(NUM_SLOTS) + CW'(rcfg.timing.twtr)
+      );
+      read_to_write <= larger(CW'(rcfg.timing.tccd), CW'(rcfg.timing.trtw));
+      read_done <= CW'(rcfg.timing.rl) + CW'(NUM_SLOTS);
+      timing <= rcfg.timing;
+    end
   end
 
-  always_ff @(posedge clk) begin
-    after_rp         <= wait_after(CW'(timing.trp));
-    until_rp         <= wait_from(CW'(timing.trp));
-    after_rc         <= wait_after(CW'(timing.trc));
-    until_rc         <= wait_from(CW'(timing.trc));
-    after_rfcsb      <= wait_after(CW'(timing.trfcsb));
-    until_rfcsb      <= wait_from(CW'(timing.trfcsb));
-    after_ras        <= wait_after(CW'(timing.tras));
-    until_ras        <= wait_from(CW'(timing.tras));
-    after_rtp        <= wait_after(CW'(timing.trtp));
-    until_rtp        <= wait_from(CW'(timing.trtp));
-    after_write      <= wait_after(write_recovery);
-    until_write      <= wait_from(write_recovery);
-    after_rcd        <= wait_after(CW'(timing.trcd));
-    until_rcd        <= wait_from(CW'(timing.trcd));
-    after_rrd        <= wait_after(CW'(timing.trrd));
-    until_rrd        <= wait_from(CW'(timing.trrd));
-    after_rrefd      <= wait_after(CW'(timing.trrefd));
-    until_rrefd      <= wait_from(CW'(timing.trrefd));
-    after_faw        <= wait_after(CW'(timing.tfaw));
-    after_ccd        <= wait_after(CW'(timing.tccd));
-    until_ccd        <= wait_from(CW'(timing.tccd));
-    after_write_read <= wait_after(write_to_read);
-    until_write_read <= wait_from(write_to_read);
-    after_read_write <= wait_after(read_to_write);
-    until_read_write <= wait_from(read_to_write);
-    after_rfc        <= wait_after(CW'(timing.trfc));
-    until_rfc        <= wait_from(CW'(timing.trfc));
-    after_mrd        <= wait_after(CW'(timing.tmrd));
-    until_mrd        <= wait_from(CW'(timing.tmrd));
-    after_xp         <= wait_after(CW'(timing.txp));
-    until_xp         <= wait_from(CW'(timing.txp));
-    after_xs         <= wait_after(CW'(timing.txs));
-    until_xs         <= wait_from(CW'(timing.txs));
-    after_cke        <= wait_after(CW'(timing.tcke));
-    until_cke        <= wait_from(CW'(timing.tcke));
-    after_read_done  <= wait_after(read_done);
-    until_read_done  <= wait_from(read_done);
-    trp              <= CW'(timing.trp);
-    trp_until        <= CW'(timing.trp) + CW'(NUM_SLOTS);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_rp         <= '0;
+      until_rp         <= UNTIL_ZERO;
+      after_rc         <= '0;
+      until_rc         <= UNTIL_ZERO;
+      after_rfcsb      <= '0;
+      until_rfcsb      <= UNTIL_ZERO;
+      after_ras        <= '0;
+      until_ras        <= UNTIL_ZERO;
+      after_rtp        <= '0;
+      until_rtp        <= UNTIL_ZERO;
+      after_write      <= '0;
+      until_write      <= UNTIL_ZERO;
+      after_rcd        <= '0;
+      until_rcd        <= UNTIL_ZERO;
+      after_rrd        <= '0;
+      until_rrd        <= UNTIL_ZERO;
+      after_rrefd      <= '0;
+      until_rrefd      <= UNTIL_ZERO;
+      after_faw        <= '0;
+      after_ccd        <= '0;
+      until_ccd        <= UNTIL_ZERO;
+      after_write_read <= '0;
+      until_write_read <= UNTIL_ZERO;
+      after_read_write <= '0;
+      until_read_write <= UNTIL_ZERO;
+      after_rfc        <= '0;
+      until_rfc        <= UNTIL_ZERO;
+      after_mrd        <= '0;
+      until_mrd        <= UNTIL_ZERO;
+      after_xp         <= '0;
+      until_xp         <= UNTIL_ZERO;
+      after_xs         <= '0;
+      until_xs         <= UNTIL_ZERO;
+      after_cke        <= '0;
+      until_cke        <= UNTIL_ZERO;
+      after_read_done  <= '0;
+      until_read_done  <= UNTIL_ZERO;
+      trp              <= '0;
+      trp_until        <= CW'(NUM_SLOTS);
+    end else begin
+      after_rp         <= wait_after(CW'(timing.trp));
+      until_rp         <= wait_from(CW'(timing.trp));
+      after_rc         <= wait_after(CW'(timing.trc));
+      until_rc         <= wait_from(CW'(timing.trc));
+      after_rfcsb      <= wait_after(CW'(timing.trfcsb));
+      until_rfcsb      <= wait_from(CW'(timing.trfcsb));
+      after_ras        <= wait_after(CW'(timing.tras));
+      until_ras        <= wait_from(CW'(timing.tras));
+      after_rtp        <= wait_after(CW'(timing.trtp));
+      until_rtp        <= wait_from(CW'(timing.trtp));
+      after_write      <= wait_after(write_recovery);
+      until_write      <= wait_from(write_recovery);
+      after_rcd        <= wait_after(CW'(timing.trcd));
+      until_rcd        <= wait_from(CW'(timing.trcd));
+      after_rrd        <= wait_after(CW'(timing.trrd));
+      until_rrd        <= wait_from(CW'(timing.trrd));
+      after_rrefd      <= wait_after(CW'(timing.trrefd));
+      until_rrefd      <= wait_from(CW'(timing.trrefd));
+      after_faw        <= wait_after(CW'(timing.tfaw));
+      after_ccd        <= wait_after(CW'(timing.tccd));
+      until_ccd        <= wait_from(CW'(timing.tccd));
+      after_write_read <= wait_after(write_to_read);
+      until_write_read <= wait_from(write_to_read);
+      after_read_write <= wait_after(read_to_write);
+      until_read_write <= wait_from(read_to_write);
+      after_rfc        <= wait_after(CW'(timing.trfc));
+      until_rfc        <= wait_from(CW'(timing.trfc));
+      after_mrd        <= wait_after(CW'(timing.tmrd));
+      until_mrd        <= wait_from(CW'(timing.tmrd));
+      after_xp         <= wait_after(CW'(timing.txp));
+      until_xp         <= wait_from(CW'(timing.txp));
+      after_xs         <= wait_after(CW'(timing.txs));
+      until_xs         <= wait_from(CW'(timing.txs));
+      after_cke        <= wait_after(CW'(timing.tcke));
+      until_cke        <= wait_from(CW'(timing.tcke));
+      after_read_done  <= wait_after(read_done);
+      until_read_done  <= wait_from(read_done);
+      trp              <= CW'(timing.trp);
+      trp_until        <= CW'(timing.trp) + CW'(NUM_SLOTS);
+    end
   end
 
   // issue decode, once for all banks
@@ -372,12 +429,13 @@ module thb_timing
       .ok          (power_ok)
   );
 
-  // tMRD before anything
+  // tMRD and the reset wait before anything
   thb_timing_counter #(
       .WIDTH      (CW),
       .NUM_OPTIONS(NUM_SLOTS),
       .NUM_LIMITS (NUM_SLOTS),
-      .SOON_SLOTS (SOON_SLOTS)
+      .SOON_SLOTS (SOON_SLOTS),
+      .RESET_WAIT (RESET_SLOTS)
   ) u_mode (
       .clk         (clk),
       .rst_n       (rst_n),

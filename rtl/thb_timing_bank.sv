@@ -64,7 +64,7 @@ module thb_timing_bank
   logic                                open_next;
   logic [CFG.ROW_WIDTH-1:0]            row_next;
 
-  logic [        WIDTH-1:0]            ras_step;
+  logic [        WIDTH-1:0]            pre_wait;
   logic [    NUM_SLOTS-1:0][WIDTH-1:0] read_precharge;
   logic [    NUM_SLOTS-1:0][WIDTH-1:0] write_precharge;
   logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_rda;
@@ -102,17 +102,20 @@ module thb_timing_bank
     end
   end
 
-  // auto-precharge at max(T + tRTP or T + WL + 2 + tWR, ACT + tRAS), then tRP
-  assign ras_step = (ras_wait > WIDTH'(NUM_SLOTS)) ? ras_wait - WIDTH'(NUM_SLOTS) : '0;
+  // auto-precharge
+  // An RDA or WRA precharges at the later of the bank's earliest PRE and its own tRTP or write
+  // recovery, and tRP runs from there. The earliest PRE includes the write recovery of an earlier WR,
+  // which can still be running when an RDA issues after tWTR.
+  assign pre_wait = (ras_wait > column_pre_wait) ? ras_wait : column_pre_wait;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      read_precharge[s]  = (ras_wait > until_rtp[s]) ? ras_step : after_rtp[s];
-      write_precharge[s] = (ras_wait > until_write[s]) ? ras_step : after_write[s];
-      after_rda[s]       = read_precharge[s] + trp;
-      after_wra[s]       = write_precharge[s] + trp;
-      until_rda[s]       = read_precharge[s] + trp_until;
-      until_wra[s]       = write_precharge[s] + trp_until;
+      read_precharge[s] = (pre_wait > until_rtp[s]) ? pre_wait - WIDTH'(NUM_SLOTS) : after_rtp[s];
+      write_precharge[s] = (pre_wait > until_write[s]) ? pre_wait - WIDTH'(NUM_SLOTS) : after_write[s];
+      after_rda[s] = read_precharge[s] + trp;
+      after_wra[s] = write_precharge[s] + trp;
+      until_rda[s] = read_precharge[s] + trp_until;
+      until_wra[s] = write_precharge[s] + trp_until;
     end
   end
 

@@ -4,7 +4,8 @@ module thb_timing_counter
     parameter int unsigned WIDTH       = LONG_TIMING_WIDTH + 1,
     parameter int unsigned NUM_OPTIONS = 2,
     parameter int unsigned NUM_LIMITS  = NUM_SLOTS,
-    parameter int unsigned SOON_SLOTS  = 5
+    parameter int unsigned SOON_SLOTS  = 5,
+    parameter int unsigned RESET_WAIT  = 0
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -19,6 +20,16 @@ module thb_timing_counter
   function automatic logic [WIDTH-1:0] limit(input int unsigned index);
     return (index < NUM_SLOTS) ? WIDTH'(index) : WIDTH'(SOON_SLOTS);
   endfunction
+
+  function automatic logic [NUM_LIMITS-1:0] reset_ok();
+    logic [NUM_LIMITS-1:0] result;
+    for (int k = 0; k < NUM_LIMITS; k++) begin
+      result[k] = int'(RESET_WAIT) <= int'(limit(k));
+    end
+    return result;
+  endfunction
+
+  localparam logic [NUM_LIMITS-1:0] RESET_OK = reset_ok();
 
   logic [      WIDTH-1:0]                 step;
   logic [ NUM_LIMITS-1:0]                 step_ok;
@@ -57,8 +68,8 @@ module thb_timing_counter
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_slots <= '0;
-      ok         <= '1;
+      wait_slots <= WIDTH'(RESET_WAIT);
+      ok         <= RESET_OK;
     end else begin
       wait_slots <= wait_next;
       ok         <= ok_next;

@@ -260,7 +260,7 @@ module thb_timing_ref
         if (slot.cmd == COL_RD) begin
           bs.column_pre = later(bs.column_pre, plus(t, 32'(tm.trtp)));
         end else begin
-          precharge = later(plus(t, 32'(tm.trtp)), bs.ras);
+          precharge = later(later(plus(t, 32'(tm.trtp)), bs.ras), bs.column_pre);
           bs.open   = 1'b0;
           bs.rp     = later(bs.rp, plus(precharge, 32'(tm.trp)));
         end
@@ -278,7 +278,7 @@ module thb_timing_ref
         if (slot.cmd == COL_WR) begin
           bs.column_pre = later(bs.column_pre, recovery);
         end else begin
-          precharge = later(recovery, bs.ras);
+          precharge = later(later(recovery, bs.ras), bs.column_pre);
           bs.open   = 1'b0;
           bs.rp     = later(bs.rp, plus(precharge, 32'(tm.trp)));
         end
@@ -331,9 +331,17 @@ module thb_timing_ref
     end
   end
 
+  // nothing is legal in the first two cycles after reset
+  function automatic state_t reset_state();
+    state_t result;
+    result      = state_t'(0);
+    result.mode = stamp_t'(2 * NUM_SLOTS);
+    return result;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state <= state_t'(0);
+      state <= reset_state();
       now   <= '0;
     end else begin
       state <= state_next;
