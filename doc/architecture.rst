@@ -190,6 +190,12 @@ that nothing issues and once for each command that can issue, and registers
 them. The issued commands select among them late. A candidate's legality in the
 current cycle is then a few multiplexed flop bits and an AND.
 
+The delays derived from the timing registers are registered in two stages.
+The engine therefore refuses every command in the first two cycles after
+reset, while these registers load. A change of a timing register, which is
+allowed only while the controller is disabled, takes effect two cycles after
+the APB write.
+
 Command and data path
 ---------------------
 
