@@ -6,6 +6,7 @@ SIM_TOP_OPT   = --top
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module thb_top
 
 SYNTH         = gatesyn
+SYNTH_RUN     = $(SYNTH) tools/synth.tcl
 SYNTH_LINT    = gatesyn lint --rules chip --no-latches --portable
 SYNTH_LINT_OURS = --ours
 
