@@ -58,5 +58,12 @@ test:
 model:
 	bash model/run.sh $(BUILD)/model
 
+.PHONY: synth
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_RUN) $(BUILD)/synth $(RTL_F) syn/thb_syn_top.sv syn/thb.sdc $(JOBS) \
+	  > $(BUILD)/synth/synth.log 2>&1 || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
+	@cat $(BUILD)/synth/summary.txt
+
 clean:
 	rm -rf $(BUILD)
