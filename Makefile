@@ -58,6 +58,10 @@ test:
 model:
 	bash model/run.sh $(BUILD)/model
 
+.PHONY: formal
+formal:
+	bash formal/run.sh $(BUILD)/formal
+
 .PHONY: synth
 synth:
 	@mkdir -p $(BUILD)/synth

@@ -1,0 +1,36 @@
+module thb_axi_fe_check (
+    input clk
+);
+
+  wire [15:0] assumes;
+  wire [ 8:0] asserts;
+  wire [ 3:0] covers;
+
+`ifdef FAIR
+  localparam FAIR_RUN = 1'b1;
+`else
+  localparam FAIR_RUN = 1'b0;
+`endif
+
+  // harness inputs left open are driven freely every cycle
+  thb_axi_fe_formal u_harness (
+      .clk    (clk),
+      .fair   (FAIR_RUN),
+      .assumes(assumes),
+      .asserts(asserts),
+      .covers (covers)
+  );
+
+  always @(*) assume (&assumes);
+
+  genvar i;
+  generate
+    for (i = 0; i < 9; i = i + 1) begin : g_check
+      always @(*) assert (asserts[i]);
+    end
+    for (i = 0; i < 4; i = i + 1) begin : g_cover
+      always @(*) cover (covers[i]);
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,428 @@
+module thb_axi_fe_formal
+  import thb_pkg::*;
+#(
+    localparam int unsigned ID_WIDTH = 2,
+    localparam int unsigned MAX_BURSTS = 3,
+    localparam int unsigned BURST_WIDTH = 2,
+    localparam int unsigned AGE_WIDTH = 6,
+    localparam int unsigned RETURN_DELAY = 3,
+    localparam int unsigned R_BOUND = 10,
+    localparam int unsigned B_BOUND = 8
+) (
+    input  logic                                                clk,
+    input  thb_axi_req_t                                        axi_req,
+    input  logic                                                init_done,
+    input  logic                                                shutdown,
+    input  logic         [       NUM_PC-1:0]                    rd_req_ready,
+    input  logic         [       NUM_PC-1:0]                    wr_req_ready,
+    input  logic         [       NUM_PC-1:0]                    fwd_valid,
+    input  logic         [       NUM_PC-1:0][WDB_IDX_WIDTH-1:0] fwd_wdb,
+    input  logic                                                wdb_rd_valid,
+    input  logic         [WDB_IDX_WIDTH-1:0]                    wdb_rd_slot,
+    input  logic                                                wdb_release_valid,
+    input  logic         [WDB_IDX_WIDTH-1:0]                    wdb_release_slot,
+    input  logic         [       NUM_PC-1:0]                    line_valid,
+    input  logic         [       NUM_PC-1:0][ROB_IDX_WIDTH-1:0] line_rob,
+    input  logic         [       NUM_PC-1:0]                    line_error,
+    input  logic                                                fair,
+    output logic         [             15:0]                    assumes,
+    output logic         [              8:0]                    asserts,
+    output logic         [              3:0]                    covers
+);
+
+  localparam thb_cfg_t CFG = '{
+      NUM_BANKS: 4,
+      QUEUE_DEPTH: 8,
+      ROW_WIDTH: 12,
+      AXI_ID_WIDTH: ID_WIDTH
+  };
+
+  // reset for the first cycle only, and run-time registers held constant from an arbitrary value
+  logic      started = 1'b0;
+  logic      rst_n;
+  thb_rcfg_t rcfg;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+    rcfg    <= rcfg;
+  end
+
+  assign rst_n = started;
+
+  // unit under proof
+  thb_axi_rsp_t                        axi_rsp;
+  thb_rd_req_t                         rd_req;
+  logic          [         NUM_PC-1:0] rd_req_valid;
+  thb_wr_req_t                         wr_req;
+  logic          [         NUM_PC-1:0] wr_req_valid;
+  thb_fwd_t      [         NUM_PC-1:0] fwd;
+  logic          [         NUM_PC-1:0] fwd_ready;
+  logic          [WDB_COUNT_WIDTH-1:0] wdb_count;
+  logic                                wdb_rd_ready;
+  logic                                wdb_rd_data_valid;
+  thb_wdb_line_t                       wdb_rd_data;
+  thb_rd_line_t  [         NUM_PC-1:0] rd_line;
+  logic                                idle;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      fwd[p].valid = fwd_valid[p];
+      fwd[p].rob = rd_req.rob;
+      fwd[p].wdb = fwd_wdb[p];
+      rd_line[p].valid = line_valid[p];
+      rd_line[p].rob = line_rob[p];
+      rd_line[p].data = '0;
+      rd_line[p].error = line_error[p];
+    end
+  end
+
+  thb_axi_fe #(
+      .CFG(CFG)
+  ) u_fe (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .axi_req          (axi_req),
+      .axi_rsp          (axi_rsp),
+      .rcfg             (rcfg),
+      .init_done        (init_done),
+      .shutdown         (shutdown),
+      .rd_req           (rd_req),
+      .rd_req_valid     (rd_req_valid),
+      .rd_req_ready     (rd_req_ready),
+      .wr_req           (wr_req),
+      .wr_req_valid     (wr_req_valid),
+      .wr_req_ready     (wr_req_ready),
+      .fwd              (fwd),
+      .fwd_ready        (fwd_ready),
+      .wdb_count        (wdb_count),
+      .wdb_rd_valid     (wdb_rd_valid),
+      .wdb_rd_slot      (wdb_rd_slot),
+      .wdb_rd_ready     (wdb_rd_ready),
+      .wdb_rd_data_valid(wdb_rd_data_valid),
+      .wdb_rd_data      (wdb_rd_data),
+      .wdb_release_valid(wdb_release_valid),
+      .wdb_release_slot (wdb_release_slot),
+      .rd_line          (rd_line),
+      .idle             (idle)
+  );
+
+  // handshakes
+  logic ar_fire;
+  logic aw_fire;
+  logic w_fire;
+  logic r_fire;
+  logic b_fire;
+
+  assign ar_fire = axi_req.ar_valid && axi_rsp.ar_ready;
+  assign aw_fire = axi_req.aw_valid && axi_rsp.aw_ready;
+  assign w_fire  = axi_req.w_valid && axi_rsp.w_ready;
+  assign r_fire  = axi_rsp.r_valid && axi_req.r_ready;
+  assign b_fire  = axi_rsp.b_valid && axi_req.b_ready;
+
+  // read bursts in AR order
+  logic [BURST_WIDTH-1:0]                ar_count;
+  logic [ MAX_BURSTS-1:0][ ID_WIDTH-1:0] ar_id;
+  logic [ MAX_BURSTS-1:0]                ar_len;
+  logic [ MAX_BURSTS-1:0][          1:0] ar_beats;
+  logic [ MAX_BURSTS-1:0][AGE_WIDTH-1:0] ar_age;
+
+  // write bursts in AW order
+  logic [BURST_WIDTH-1:0]                aw_count;
+  logic [ MAX_BURSTS-1:0][ ID_WIDTH-1:0] aw_id;
+  logic [ MAX_BURSTS-1:0]                aw_len;
+  logic [ MAX_BURSTS-1:0]                aw_b;
+  logic [ MAX_BURSTS-1:0][AGE_WIDTH-1:0] aw_age;
+  logic [BURST_WIDTH-1:0]                w_burst;
+  logic                                  w_beat;
+
+  // back end: ROB slots waiting for a line and WDB slots not yet released
+  logic [  ROB_DEPTH-1:0]                rob_wait;
+  logic [  ROB_DEPTH-1:0]                rob_pc;
+  logic [  ROB_DEPTH-1:0][          1:0] rob_age;
+  logic [  WDB_DEPTH-1:0]                wdb_live;
+  logic [  WDB_DEPTH-1:0][          1:0] wdb_age;
+
+  // burst that an R beat belongs to, the oldest open one of its ID
+  logic                                  r_found;
+  logic [BURST_WIDTH-1:0]                r_burst;
+  logic                                  b_found;
+  logic [BURST_WIDTH-1:0]                b_burst;
+
+  always_comb begin
+    r_found = 1'b0;
+    r_burst = '0;
+    for (int k = MAX_BURSTS - 1; k >= 0; k--) begin
+      if (BURST_WIDTH'(k) < ar_count && ar_beats[k] <= {1'b0, ar_len[k]}
+          && ar_id[k] == axi_rsp.r.id[ID_WIDTH-1:0]) begin
+        r_found = 1'b1;
+        r_burst = BURST_WIDTH'(k);
+      end
+    end
+    b_found = 1'b0;
+    b_burst = '0;
+    for (int k = MAX_BURSTS - 1; k >= 0; k--) begin
+      if (BURST_WIDTH'(k) < aw_count && !aw_b[k]) begin
+        b_found = 1'b1;
+        b_burst = BURST_WIDTH'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_count <= '0;
+      ar_id    <= '0;
+      ar_len   <= '0;
+      ar_beats <= '0;
+      ar_age   <= '0;
+      aw_count <= '0;
+      aw_id    <= '0;
+      aw_len   <= '0;
+      aw_b     <= '0;
+      aw_age   <= '0;
+      w_burst  <= '0;
+      w_beat   <= 1'b0;
+      rob_wait <= '0;
+      rob_pc   <= '0;
+      rob_age  <= '0;
+      wdb_live <= '0;
+      wdb_age  <= '0;
+    end else begin
+      for (int k = 0; k < MAX_BURSTS; k++) begin
+        if (BURST_WIDTH'(k) < ar_count && ar_age[k] != '1) ar_age[k] <= ar_age[k] + 1'b1;
+        if (BURST_WIDTH'(k) < w_burst && aw_age[k] != '1) aw_age[k] <= aw_age[k] + 1'b1;
+      end
+
+      if (ar_fire) begin
+        ar_id[ar_count]  <= axi_req.ar.id[ID_WIDTH-1:0];
+        ar_len[ar_count] <= axi_req.ar.len[0];
+        ar_count         <= ar_count + 1'b1;
+      end
+      if (r_fire && r_found) ar_beats[r_burst] <= ar_beats[r_burst] + 1'b1;
+
+      if (aw_fire) begin
+        aw_id[aw_count]  <= axi_req.aw.id[ID_WIDTH-1:0];
+        aw_len[aw_count] <= axi_req.aw.len[0];
+        aw_count         <= aw_count + 1'b1;
+      end
+      if (w_fire) begin
+        if (axi_req.w.last) begin
+          w_burst <= w_burst + 1'b1;
+          w_beat  <= 1'b0;
+        end else begin
+          w_beat <= 1'b1;
+        end
+      end
+      if (b_fire && b_found) aw_b[b_burst] <= 1'b1;
+
+      for (int s = 0; s < ROB_DEPTH; s++) begin
+        if (rob_wait[s] && rob_age[s] != '1) rob_age[s] <= rob_age[s] + 1'b1;
+      end
+      for (int s = 0; s < WDB_DEPTH; s++) begin
+        if (wdb_live[s] && wdb_age[s] != '1) wdb_age[s] <= wdb_age[s] + 1'b1;
+      end
+      for (int p = 0; p < NUM_PC; p++) begin
+        if (line_valid[p]) rob_wait[line_rob[p]] <= 1'b0;
+        if (rd_req_valid[p] && rd_req_ready[p] && !fwd_valid[p]) begin
+          rob_wait[rd_req.rob] <= 1'b1;
+          rob_pc[rd_req.rob]   <= 1'(p);
+          rob_age[rd_req.rob]  <= '0;
+        end
+        if (wr_req_valid[p] && wr_req_ready[p]) begin
+          wdb_live[wr_req.wdb] <= 1'b1;
+          wdb_age[wr_req.wdb]  <= '0;
+        end
+      end
+      if (wdb_release_valid) wdb_live[wdb_release_slot] <= 1'b0;
+    end
+  end
+
+  // AXI master and back end as the port rules and unit contracts allow
+  logic                     held_ar;
+  logic                     held_aw;
+  logic                     held_w;
+  thb_axi_ax_t              held_ar_payload;
+  thb_axi_ax_t              held_aw_payload;
+  thb_axi_w_t               held_w_payload;
+  logic                     held_init_done;
+  logic                     held_shutdown;
+  logic        [NUM_PC-1:0] rd_req_waited;
+  logic        [NUM_PC-1:0] wr_req_waited;
+  logic                     r_ready_low;
+  logic                     b_ready_low;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_ar         <= 1'b0;
+      held_aw         <= 1'b0;
+      held_w          <= 1'b0;
+      held_ar_payload <= '0;
+      held_aw_payload <= '0;
+      held_w_payload  <= '0;
+      held_init_done  <= 1'b0;
+      held_shutdown   <= 1'b0;
+      rd_req_waited   <= '0;
+      wr_req_waited   <= '0;
+      r_ready_low     <= 1'b0;
+      b_ready_low     <= 1'b0;
+    end else begin
+      held_ar         <= axi_req.ar_valid && !axi_rsp.ar_ready;
+      held_aw         <= axi_req.aw_valid && !axi_rsp.aw_ready;
+      held_w          <= axi_req.w_valid && !axi_rsp.w_ready;
+      held_ar_payload <= axi_req.ar;
+      held_aw_payload <= axi_req.aw;
+      held_w_payload  <= axi_req.w;
+      held_init_done  <= init_done;
+      held_shutdown   <= shutdown;
+      rd_req_waited   <= rd_req_valid & ~rd_req_ready;
+      wr_req_waited   <= wr_req_valid & ~wr_req_ready;
+      r_ready_low     <= axi_rsp.r_valid && !axi_req.r_ready;
+      b_ready_low     <= axi_rsp.b_valid && !axi_req.b_ready;
+    end
+  end
+
+  function automatic logic legal_burst(input thb_axi_ax_t ax);
+    logic [11:0] mask;
+    logic [12:0] span;
+    mask = (12'h1 << ax.size) - 12'h1;
+    span = 13'((ax.len[0] + 2'd1) << ax.size);
+    legal_burst = ax.size <= 3'd6 && ax.len[7:1] == '0 && ax.burst != 2'b11
+        && ax.id[AXI_DEFAULT_ID_WIDTH-1:ID_WIDTH] == '0
+        && (ax.burst != AXI_BURST_WRAP || (ax.len[0] && (ax.addr[11:0] & mask) == '0))
+        && (ax.burst == AXI_BURST_WRAP || {1'b0, ax.addr[11:0] & ~mask} + span <= 13'h1000);
+  endfunction
+
+  logic [NUM_PC-1:0] line_due;
+  logic release_due;
+
+  always_comb begin
+    line_due = '0;
+    for (int s = 0; s < ROB_DEPTH; s++) begin
+      if (rob_wait[s] && rob_age[s] >= 2'(RETURN_DELAY)) line_due[rob_pc[s]] = 1'b1;
+    end
+    release_due = 1'b0;
+    for (int s = 0; s < WDB_DEPTH; s++) begin
+      if (wdb_live[s] && wdb_age[s] >= 2'(RETURN_DELAY)) release_due = 1'b1;
+    end
+  end
+
+  // The unit carries concurrent assertions that the formal front end cannot read, so it is read
+  // with assertions ignored and the checks below leave as flags that a plain wrapper asserts.
+  always_comb begin
+    assumes = '1;
+    if (rst_n) begin
+      if (held_ar) assumes[0] = axi_req.ar_valid && axi_req.ar == held_ar_payload;
+      if (held_aw) assumes[1] = axi_req.aw_valid && axi_req.aw == held_aw_payload;
+      if (held_w) assumes[2] = axi_req.w_valid && axi_req.w == held_w_payload;
+      if (axi_req.ar_valid)
+        assumes[3] = ar_count < BURST_WIDTH'(MAX_BURSTS) && legal_burst(axi_req.ar);
+      if (axi_req.aw_valid) begin
+        assumes[4] = aw_count < BURST_WIDTH'(MAX_BURSTS) && legal_burst(axi_req.aw) &&
+            axi_req.aw.size == 3'd6 && axi_req.aw.addr[LINE_OFFSET_WIDTH-1:0] == '0;
+      end
+      if (axi_req.w_valid) begin
+        assumes[5] = w_burst < aw_count && axi_req.w.last == (w_beat == aw_len[w_burst])
+            && axi_req.w.data == '0;
+      end
+      if (held_init_done) assumes[6] = init_done;
+      if (held_shutdown) assumes[7] = shutdown;
+
+      for (int p = 0; p < NUM_PC; p++) begin
+        if (fwd_valid[p]) begin
+          assumes[8+p] = rd_req_valid[p] && rd_req_ready[p] && fwd_ready[p] && wdb_live[fwd_wdb[p]];
+        end
+        if (line_valid[p]) assumes[10+p] = rob_wait[line_rob[p]] && rob_pc[line_rob[p]] == 1'(p);
+      end
+      if (wdb_release_valid) assumes[12] = wdb_live[wdb_release_slot];
+      if (wdb_rd_valid) assumes[13] = wdb_live[wdb_rd_slot];
+
+      // a back end and master that always move on, for the response bounds
+      if (fair) begin
+        assumes[14] = !wdb_rd_valid && !(r_ready_low && !axi_req.r_ready)
+            && !(b_ready_low && !axi_req.b_ready) && (rd_req_waited & ~rd_req_ready) == '0
+            && (wr_req_waited & ~wr_req_ready) == '0;
+        assumes[15] = (line_due & ~line_valid) == '0 && !(release_due && !wdb_release_valid);
+      end
+    end
+  end
+
+  // every burst answered once, to its own ID, in its own order
+  logic [NUM_PC-1:0] rd_take;
+  logic [NUM_PC-1:0] wr_take;
+
+  assign rd_take = rd_req_valid & rd_req_ready;
+  assign wr_take = wr_req_valid & wr_req_ready;
+
+  always_comb begin
+    asserts = '1;
+    if (rst_n) begin
+      if (r_fire) begin
+        asserts[0] = r_found && axi_rsp.r.id[AXI_DEFAULT_ID_WIDTH-1:ID_WIDTH] == '0;
+        asserts[1] = axi_rsp.r.last == (ar_beats[r_burst] == {1'b0, ar_len[r_burst]});
+      end
+      if (b_fire) begin
+        asserts[2] = b_found && axi_rsp.b.id == AXI_DEFAULT_ID_WIDTH'(aw_id[b_burst]);
+        asserts[3] = b_burst < w_burst;
+      end
+      if (rd_take != '0) asserts[4] = !rob_wait[rd_req.rob];
+      if (wr_take != '0) asserts[5] = !wdb_live[wr_req.wdb];
+      asserts[6] = rd_req_valid != 2'b11 && wr_req_valid != 2'b11;
+
+      if (fair) begin
+        for (int k = 0; k < MAX_BURSTS; k++) begin
+          if (BURST_WIDTH'(k) < ar_count && ar_age[k] >= AGE_WIDTH'(R_BOUND)) begin
+            asserts[7] = asserts[7] && ar_beats[k] > {1'b0, ar_len[k]};
+          end
+          if (BURST_WIDTH'(k) < w_burst && aw_age[k] >= AGE_WIDTH'(B_BOUND)) begin
+            asserts[8] = asserts[8] && aw_b[k];
+          end
+        end
+      end
+    end
+  end
+
+  // reachability of the checked cases
+  assign covers[0] = rst_n && r_fire && axi_rsp.r.last && ar_len[r_burst];
+  assign covers[1] = rst_n && b_fire && aw_len[b_burst];
+  assign covers[2] = rst_n && (rd_take & fwd_valid) != '0;
+  assign covers[3] = rst_n && r_fire && axi_rsp.r.last && r_burst == BURST_WIDTH'(MAX_BURSTS - 1);
+
+`ifndef FORMAL
+  // verilator lint_off SYNCASYNCNET
+  r_to_open_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r_fire |-> r_found && axi_rsp.r.id[AXI_DEFAULT_ID_WIDTH-1:ID_WIDTH] == '0);
+
+  r_last_on_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r_fire |-> axi_rsp.r.last == (ar_beats[r_burst] == {1'b0, ar_len[r_burst]}));
+
+  b_in_aw_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_fire |-> b_found && axi_rsp.b.id == AXI_DEFAULT_ID_WIDTH'(aw_id[b_burst]));
+
+  b_after_last_w :
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> b_burst < w_burst);
+
+  rob_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_take != '0 |-> !rob_wait[rd_req.rob]);
+
+  wdb_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_take != '0 |-> !wdb_live[wr_req.wdb]);
+
+  one_request_a_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      rd_req_valid
+  ) && $onehot0(
+      wr_req_valid
+  ));
+
+  r_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fair |-> asserts[7]);
+
+  b_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fair |-> asserts[8]);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,229 @@
+module thb_refresh_formal
+  import thb_pkg::*;
+(
+    input logic                            clk,
+    input thb_rcfg_t                       rcfg,
+    input logic                            init_request,
+    input logic      [TEMP_WIDTH-1:0]      temp,
+    input logic                            cattrip,
+    input logic      [    NUM_PC-1:0][3:0] bank_open,
+    input logic                            fe_idle,
+    input logic      [    NUM_PC-1:0]      sched_idle,
+    input logic                            dp_idle,
+    input logic                            grant_early
+);
+
+  localparam int unsigned NB = 4;
+  localparam int unsigned BANK_SHIFT = $clog2(NB);
+  localparam int unsigned WAIT_WIDTH = 8;
+
+  // reset for one cycle
+  // The unit takes the reset asynchronously and the harness synchronously.
+  // verilator lint_off SYNCASYNCNET
+  logic rst_n;
+  // verilator lint_on SYNCASYNCNET
+
+  initial rst_n = 1'b0;
+
+  always @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  // init done rises once and stays
+  logic init_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else if (init_request) begin
+      init_done <= 1'b1;
+    end
+  end
+
+  // locked registers hold their value, live ones are free in every cycle
+  typedef struct packed {
+    thb_timing_t timing;
+    logic        per_bank;
+    logic [3:0]  postpone;
+    logic [3:0]  pull_in;
+  } locked_t;
+
+  locked_t locked;
+  locked_t locked_prev;
+  logic    locked_held;
+
+  assign locked = '{
+          timing: rcfg.timing,
+          per_bank: rcfg.refresh.per_bank,
+          postpone: rcfg.refresh.postpone,
+          pull_in: rcfg.refresh.pull_in
+      };
+
+  initial locked_held = 1'b0;
+
+  always @(posedge clk) begin
+    locked_prev <= locked;
+    locked_held <= 1'b1;
+  end
+
+  // register rules
+  // Timings are kept at 2 to 4 slots so that the shortest legal refresh interval, and with it the
+  // depth needed to reach the postponement limit, stays small.
+  localparam int unsigned BOUND_WIDTH = 8;
+  localparam int unsigned INTERVAL_WIDTH = REFI_WIDTH + 2;
+
+  typedef logic [BOUND_WIDTH-1:0] bound_t;
+  typedef logic [INTERVAL_WIDTH-1:0] interval_t;
+
+  function automatic logic short_timing(input logic [LONG_TIMING_WIDTH-1:0] value);
+    return (value >= 2) && (value <= 4);
+  endfunction
+
+  function automatic interval_t refresh_interval(
+      input thb_rate_e rate, input logic [REFI_WIDTH-1:0] trefi, input logic per_bank);
+    interval_t interval;
+    case (rate)
+      RATE_QUARTER: interval = interval_t'(trefi) << 2;
+      RATE_HALF: interval = interval_t'(trefi) << 1;
+      RATE_DOUBLE: interval = interval_t'(trefi) >> 1;
+      RATE_QUAD: interval = interval_t'(trefi) >> 2;
+      default: interval = interval_t'(trefi);
+    endcase
+    if (per_bank) begin
+      interval = interval >> BANK_SHIFT;
+    end
+    return interval;
+  endfunction
+
+  bound_t    close_wait;
+  bound_t    refresh_wait;
+  bound_t    urgency_bound;
+  interval_t shortest_interval;
+
+  always_comb begin
+    bound_t write_recovery;
+    bound_t column_to_precharge;
+    write_recovery = bound_t'(rcfg.timing.wl) + bound_t'(2) + bound_t'(rcfg.timing.twr);
+    column_to_precharge = (bound_t'(rcfg.timing.trtp) > write_recovery) ? bound_t'(rcfg.timing.trtp)
+                                                                       : write_recovery;
+    close_wait = bound_t'(rcfg.timing.tccd) + column_to_precharge;
+    if (bound_t'(rcfg.timing.tras) > close_wait) begin
+      close_wait = bound_t'(rcfg.timing.tras);
+    end
+    refresh_wait = bound_t'(rcfg.timing.trp)
+                 + (rcfg.refresh.per_bank ? bound_t'(rcfg.timing.trrefd) : bound_t'(rcfg.timing.trfc));
+    urgency_bound = close_wait + refresh_wait + bound_t'(8);
+
+    shortest_interval = '1;
+    for (int code = 0; code < NUM_TEMP_CODES; code++) begin
+      interval_t interval;
+      interval =
+          refresh_interval(rcfg.refresh.temp_rate[code], rcfg.timing.trefi, rcfg.refresh.per_bank);
+      if (interval < shortest_interval) begin
+        shortest_interval = interval;
+      end
+    end
+  end
+
+  always_comb begin
+    if (locked_held) begin
+      assume (locked == locked_prev);
+    end
+    assume (short_timing(LONG_TIMING_WIDTH'(rcfg.timing.tras)));
+    assume (short_timing(LONG_TIMING_WIDTH'(rcfg.timing.tccd)));
+    assume (short_timing(LONG_TIMING_WIDTH'(rcfg.timing.trtp)));
+    assume (short_timing(LONG_TIMING_WIDTH'(rcfg.timing.wl)));
+    assume (short_timing(LONG_TIMING_WIDTH'(rcfg.timing.twr)));
+    assume (short_timing(LONG_TIMING_WIDTH'(rcfg.timing.trp)));
+    assume (short_timing(rcfg.timing.trfc));
+    assume (short_timing(LONG_TIMING_WIDTH'(rcfg.timing.trrefd)));
+    assume ((rcfg.refresh.postpone >= 1) && (rcfg.refresh.postpone <= 8));
+    assume (interval_t'(urgency_bound) < shortest_interval);
+  end
+
+  // blocks, interrupts and the power status are not checked here
+  // verilator lint_off UNUSEDSIGNAL
+  thb_row_cand_t                          maint_cand;
+  thb_ref_stat_t                          stat;
+  thb_irq_t                               irq_event;
+  logic          [    NUM_PC-1:0][NB-1:0] ref_block;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                   maint_issue;
+  logic          [WAIT_WIDTH-1:0]         offer_wait;
+  bound_t                                 grant_bound;
+
+  // maintenance grants
+  // Each offer is granted within its share of the urgency bound. A precharge gets the close wait
+  // and every other command gets tRP plus the refresh spacing, both rounded up to whole cycles.
+  always_comb begin
+    if (maint_cand.cmd inside {ROW_PRE, ROW_PREA}) begin
+      grant_bound = (close_wait + bound_t'(1)) >> 1;
+    end else begin
+      grant_bound = (refresh_wait + bound_t'(1)) >> 1;
+    end
+  end
+
+  assign maint_issue = maint_cand.valid && (grant_early || (bound_t'(offer_wait) >= grant_bound));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !maint_cand.valid || maint_issue) begin
+      offer_wait <= '0;
+    end else if (offer_wait != '1) begin
+      offer_wait <= offer_wait + 1'b1;
+    end
+  end
+
+  thb_refresh_formal_unit u_unit (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rcfg       (rcfg),
+      .init_done  (init_done),
+      .temp       (temp),
+      .cattrip    (cattrip),
+      .bank_open  (bank_open),
+      .fe_idle    (fe_idle),
+      .sched_idle (sched_idle),
+      .dp_idle    (dp_idle),
+      .ref_block  (ref_block),
+      .maint_cand (maint_cand),
+      .maint_issue(maint_issue),
+      .stat       (stat),
+      .irq_event  (irq_event)
+  );
+
+  // debt limits
+  logic [NUM_PC-1:0] over_limit;
+  logic [NUM_PC-1:0] under_pull_in;
+  logic [NUM_PC-1:0] at_limit;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      logic signed [DEBT_WIDTH:0] debt;
+      logic signed [DEBT_WIDTH:0] postpone;
+      logic signed [DEBT_WIDTH:0] pull_in;
+      debt = {stat.debt[p][DEBT_WIDTH-1], stat.debt[p]};
+      postpone = {2'b00, rcfg.refresh.postpone};
+      pull_in = {2'b00, rcfg.refresh.pull_in};
+      over_limit[p] = debt > postpone;
+      under_pull_in[p] = debt < -pull_in;
+      at_limit[p] = debt == postpone;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      check_debt_limit : assert (over_limit == '0);
+      check_pull_in_limit : assert (under_pull_in == '0);
+      cover_urgent : cover (at_limit[0] && !rcfg.refresh.per_bank);
+      cover_urgent_per_bank : cover (at_limit[1] && rcfg.refresh.per_bank);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_debt_limit :
+  assert property (@(posedge clk) rst_n |-> over_limit == '0);
+  a_pull_in_limit :
+  assert property (@(posedge clk) rst_n |-> under_pull_in == '0);
+`endif
+
+endmodule

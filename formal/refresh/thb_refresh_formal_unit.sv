@@ -1,0 +1,43 @@
+module thb_refresh_formal_unit
+  import thb_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  thb_rcfg_t                           rcfg,
+    input  logic                                init_done,
+    input  logic          [TEMP_WIDTH-1:0]      temp,
+    input  logic                                cattrip,
+    input  logic          [    NUM_PC-1:0][3:0] bank_open,
+    input  logic                                fe_idle,
+    input  logic          [    NUM_PC-1:0]      sched_idle,
+    input  logic                                dp_idle,
+    output logic          [    NUM_PC-1:0][3:0] ref_block,
+    output thb_row_cand_t                       maint_cand,
+    input  logic                                maint_issue,
+    output thb_ref_stat_t                       stat,
+    output thb_irq_t                            irq_event
+);
+
+  localparam thb_cfg_t CFG = '{NUM_BANKS: 4, QUEUE_DEPTH: 8, ROW_WIDTH: 14, AXI_ID_WIDTH: 8};
+
+  thb_refresh #(
+      .CFG(CFG)
+  ) u_refresh (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rcfg       (rcfg),
+      .init_done  (init_done),
+      .temp       (temp),
+      .cattrip    (cattrip),
+      .bank_open  (bank_open),
+      .fe_idle    (fe_idle),
+      .sched_idle (sched_idle),
+      .dp_idle    (dp_idle),
+      .ref_block  (ref_block),
+      .maint_cand (maint_cand),
+      .maint_issue(maint_issue),
+      .stat       (stat),
+      .irq_event  (irq_event)
+  );
+
+endmodule
