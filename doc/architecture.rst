@@ -96,7 +96,8 @@ slot, state, age and its chain predecessor. On insertion the line is compared
 with every entry of both queues, and the new entry links to the youngest
 pending entry of the same line. It may not issue its first column command until
 the predecessor has issued its last. An entry inserted in the same cycle as its
-predecessor's last column command issues sees that issue. A read and a write
+predecessor's last column command issues sees that issue and is released one
+cycle later, because the queues apply every issue from a registered report. A read and a write
 of one line that arrive in the same cycle are ordered read first, and the write
 links behind the read. Same-line reads are chained too, which keeps one
 predecessor per entry.

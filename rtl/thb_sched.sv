@@ -90,6 +90,9 @@ module thb_sched
   logic                                          last_valid_q;
   logic                                          last_write_q;
   logic          [               QW-1:0]         last_index_q;
+  logic                                          last_atom_q;
+  logic                                          last_rmw_q;
+  logic                                          last_completes_q;
   logic                                          mode_write_q;
   logic                                          hold_q;
   logic                                          hold_write_q;
@@ -238,23 +241,17 @@ module thb_sched
   assign rd_fire = rd_req_valid & rd_ready_q;
   assign wr_fire = wr_req_valid & wr_ready_q;
 
-  // a predecessor whose last command issues in this cycle no longer counts, and col_issue comes
-  // late, so it only masks the finished match
-  logic       col_fire;
-  logic       done_valid;
-  logic [1:0] match_done;
+  // The queues apply an issued column command one cycle late, from the last_* registers, so that
+  // col_issue stays out of the insert decision. A request that meets a line whose last command
+  // issues in this cycle links behind it and is released one cycle later.
+  logic col_fire;
+  logic last_done;
 
-  assign col_fire   = col_issue & col_q.valid;
-  assign done_valid = col_fire & col_q.completes;
+  assign col_fire = col_issue & col_q.valid;
+  assign last_done = last_valid_q & last_completes_q;
 
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      match_done[p] = col_q.write ? wrq_match[p][col_q.index] : rdq_match[p][col_q.index];
-    end
-  end
-
-  assign rd_pred_valid = (|rdq_match[0] | |wrq_match[0]) & ~(done_valid & match_done[0]);
-  assign rd_pred_write = |wrq_match[0] & ~(done_valid & match_done[0]);
+  assign rd_pred_valid = |rdq_match[0] | |wrq_match[0];
+  assign rd_pred_write = |wrq_match[0];
   assign rd_pred_index = encode(rdq_match[0] | wrq_match[0]);
 
   assign forward = rd_fire & rd_pred_write & fwd_ready
@@ -271,8 +268,8 @@ module thb_sched
       wr_pred_write = 1'b0;
       wr_pred_index = rd_alloc;
     end else begin
-      wr_pred_valid = (|rdq_match[1] | |wrq_match[1]) & ~(done_valid & match_done[1]);
-      wr_pred_write = |wrq_match[1] & ~(done_valid & match_done[1]);
+      wr_pred_valid = |rdq_match[1] | |wrq_match[1];
+      wr_pred_write = |wrq_match[1];
       wr_pred_index = encode(rdq_match[1] | wrq_match[1]);
     end
   end
@@ -366,13 +363,13 @@ module thb_sched
       .cam_full        (rdq_match_full_unused),
       .cam_slot        (rdq_match_slot_unused),
       .clear_tail      (rdq_clear_tail),
-      .done_valid      (done_valid),
-      .done_write      (col_q.write),
-      .done_index      (col_q.index),
-      .issue_valid     (col_fire & ~col_q.write),
-      .issue_index     (col_q.index),
-      .issue_rmw       (col_q.rmw),
-      .issue_atom      (col_q.atom),
+      .done_valid      (last_done),
+      .done_write      (last_write_q),
+      .done_index      (last_index_q),
+      .issue_valid     (last_valid_q & ~last_write_q),
+      .issue_index     (last_index_q),
+      .issue_rmw       (last_rmw_q),
+      .issue_atom      (last_atom_q),
       .act_valid       (act_issue & act_q.valid),
       .act_bank        (act_q.bank),
       .act_row         (act_q.row),
@@ -466,13 +463,13 @@ module thb_sched
       .cam_full        (wrq_match_full),
       .cam_slot        (wrq_match_slot),
       .clear_tail      (wrq_clear_tail),
-      .done_valid      (done_valid),
-      .done_write      (col_q.write),
-      .done_index      (col_q.index),
-      .issue_valid     (col_fire & col_q.write),
-      .issue_index     (col_q.index),
-      .issue_rmw       (col_q.rmw),
-      .issue_atom      (col_q.atom),
+      .done_valid      (last_done),
+      .done_write      (last_write_q),
+      .done_index      (last_index_q),
+      .issue_valid     (last_valid_q & last_write_q),
+      .issue_index     (last_index_q),
+      .issue_rmw       (last_rmw_q),
+      .issue_atom      (last_atom_q),
       .act_valid       (act_issue & act_q.valid),
       .act_bank        (act_q.bank),
       .act_row         (act_q.row),
@@ -574,45 +571,54 @@ module thb_sched
 
   // column pick across the two queues, the read wins a tie
   column_t col_pick;
+  column_t col_pick_read;
+  column_t col_pick_write;
   column_t col_bypass;
   column_t col_next_atom;
   column_t col_d;
-  logic    col_withdraw;
 
+  // both offers are built in full and the age compare selects at the end
   always_comb begin
-    logic                      pick_write;
     logic [ATOMS_PER_LINE-1:0] group;
-    pick_write = wrq_col_any & (~rdq_col_any | (wrq_col_age > rdq_col_age));
-    col_pick = '0;
+    col_pick_write = '0;
+    col_pick_write.valid = 1'b1;
+    col_pick_write.write = 1'b1;
+    col_pick_write.first = 1'b1;
+    col_pick_write.index = wrq_col_index;
+    col_pick_write.bank = wrq_col_bank;
+    col_pick_write.row = wrq_col_row;
+    col_pick_write.col = wrq_col_col;
+    col_pick_write.rmw = |wrq_col_rmw;
+    col_pick_write.stage = wrq_col_stage;
+    col_pick_write.slot = SW'(wrq_col_slot);
+    group = col_pick_write.rmw ? wrq_col_rmw : wrq_col_left;
+    col_pick_write.precharge = ~col_pick_write.rmw &
+        precharge_for(rcfg.sched.page, wrq_col_precharge_ok);
+    col_pick_write.atom = ~group[0];
+    col_pick_write.more = &group;
+    col_pick_write.last = ~col_pick_write.more;
+    col_pick_write.completes = col_pick_write.last & ~col_pick_write.rmw;
+    col_pick_write.cmd =
+        column_cmd(1'b1, col_pick_write.rmw, col_pick_write.last, col_pick_write.precharge);
+
+    col_pick_read = '0;
+    col_pick_read.valid = 1'b1;
+    col_pick_read.first = 1'b1;
+    col_pick_read.index = rdq_col_index;
+    col_pick_read.bank = rdq_col_bank;
+    col_pick_read.row = rdq_col_row;
+    col_pick_read.col = rdq_col_col;
+    col_pick_read.slot = rdq_col_slot;
+    col_pick_read.precharge = precharge_for(rcfg.sched.page, rdq_col_precharge_ok);
+    col_pick_read.atom = ~rdq_col_left[0];
+    col_pick_read.more = &rdq_col_left;
+    col_pick_read.last = ~col_pick_read.more;
+    col_pick_read.completes = col_pick_read.last;
+    col_pick_read.cmd = column_cmd(1'b0, 1'b0, col_pick_read.last, col_pick_read.precharge);
+
+    if (wrq_col_any && (!rdq_col_any || wrq_col_age > rdq_col_age)) col_pick = col_pick_write;
+    else col_pick = col_pick_read;
     col_pick.valid = rdq_col_any | wrq_col_any;
-    col_pick.write = pick_write;
-    col_pick.first = 1'b1;
-    if (pick_write) begin
-      col_pick.index = wrq_col_index;
-      col_pick.bank = wrq_col_bank;
-      col_pick.row = wrq_col_row;
-      col_pick.col = wrq_col_col;
-      col_pick.rmw = |wrq_col_rmw;
-      col_pick.stage = wrq_col_stage;
-      col_pick.slot = SW'(wrq_col_slot);
-      group = col_pick.rmw ? wrq_col_rmw : wrq_col_left;
-      col_pick.precharge = ~col_pick.rmw & precharge_for(rcfg.sched.page, wrq_col_precharge_ok);
-    end else begin
-      col_pick.index = rdq_col_index;
-      col_pick.bank = rdq_col_bank;
-      col_pick.row = rdq_col_row;
-      col_pick.col = rdq_col_col;
-      col_pick.rmw = 1'b0;
-      col_pick.stage = '0;
-      col_pick.slot = rdq_col_slot;
-      group = rdq_col_left;
-      col_pick.precharge = precharge_for(rcfg.sched.page, rdq_col_precharge_ok);
-    end
-    col_pick.atom = ~group[0];
-    col_pick.more = &group;
-    col_pick.last = ~col_pick.more;
-    col_pick.completes = col_pick.last & ~col_pick.rmw;
-    col_pick.cmd = column_cmd(col_pick.write, col_pick.rmw, col_pick.last, col_pick.precharge);
 
     col_bypass = '0;
     col_bypass.valid = 1'b1;
@@ -638,17 +644,20 @@ module thb_sched
     col_next_atom.cmd = column_cmd(col_q.write, col_q.rmw, 1'b1, col_q.precharge);
   end
 
-  // a line that lost its bank is dropped and picked again later
-  assign col_withdraw = col_q.valid & ~col_issue
-      & (~bank_open[col_q.bank] | (col_q.first & ref_block[col_q.bank]));
+  // The pick settles last, so it passes a single mux. A line that lost its bank is dropped and
+  // picked again later.
+  logic    col_keep;
+  logic    col_reload;
+  column_t col_other;
+
+  assign col_keep   = col_q.valid & bank_open[col_q.bank] & ~(col_q.first & ref_block[col_q.bank]);
+  assign col_reload = col_fire ? ~col_q.more : ~col_keep;
 
   always_comb begin
-    col_d = col_q;
-    if (col_fire && col_q.more) col_d = col_next_atom;
-    else if (!col_q.valid || col_fire || col_withdraw) begin
-      if (bypass_col) col_d = col_bypass;
-      else col_d = col_pick;
-    end
+    if (col_reload) col_other = col_bypass;
+    else if (col_fire) col_other = col_next_atom;
+    else col_other = col_q;
+    col_d = (col_reload && !bypass_col) ? col_pick : col_other;
   end
 
   // activate pick
@@ -674,15 +683,12 @@ module thb_sched
 
   always_comb begin
     act_d = act_q;
-    if (!act_q.valid || act_issue || act_withdraw) begin
-      if (bypass_act) begin
-        act_d.valid = 1'b1;
-        act_d.bank  = rd_bank;
-        act_d.row   = rd_row;
-      end else begin
-        act_d = act_pick;
-      end
+    if ((!act_q.valid || act_issue || act_withdraw) && bypass_act) begin
+      act_d.valid = 1'b1;
+      act_d.bank  = rd_bank;
+      act_d.row   = rd_row;
     end
+    if ((!act_q.valid || act_issue || act_withdraw) && !bypass_act) act_d = act_pick;
   end
 
   // precharge pick
@@ -710,15 +716,12 @@ module thb_sched
 
   always_comb begin
     pre_d = pre_q;
-    if (!pre_q.valid || pre_issue || pre_withdraw) begin
-      if (bypass_pre) begin
-        pre_d.valid = 1'b1;
-        pre_d.bank  = rd_bank;
-        pre_d.row   = '0;
-      end else begin
-        pre_d = pre_pick;
-      end
+    if ((!pre_q.valid || pre_issue || pre_withdraw) && bypass_pre) begin
+      pre_d.valid = 1'b1;
+      pre_d.bank  = rd_bank;
+      pre_d.row   = '0;
     end
+    if ((!pre_q.valid || pre_issue || pre_withdraw) && !bypass_pre) pre_d = pre_pick;
   end
 
   // read and write mode, where waiting counts only requests whose chain lets them issue
@@ -739,7 +742,7 @@ module thb_sched
       & (rdq_aged_any | ~wrq_chain_free | ((wr_count_q <= rcfg.sched.wr_low) & ~wdb_high));
   assign hold_start = ~hold_q & rdq_aged_any & wrq_aged_any;
   assign hold_target_done = hold_done_q
-      | (done_valid & (col_q.write == hold_write_q) & (col_q.index == hold_index_q));
+      | (last_done & (last_write_q == hold_write_q) & (last_index_q == hold_index_q));
 
   always_comb begin
     mode_write_d = mode_write_q;
@@ -768,8 +771,8 @@ module thb_sched
     wr_count_d = wr_count_q;
     if (rd_insert) rd_count_d = rd_count_d + 1'b1;
     if (wr_fire) wr_count_d = wr_count_d + 1'b1;
-    if (done_valid && !col_q.write) rd_count_d = rd_count_d - 1'b1;
-    if (done_valid && col_q.write) wr_count_d = wr_count_d - 1'b1;
+    if (last_done && !last_write_q) rd_count_d = rd_count_d - 1'b1;
+    if (last_done && last_write_q) wr_count_d = wr_count_d - 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -792,6 +795,9 @@ module thb_sched
       last_valid_q <= 1'b0;
       last_write_q <= 1'b0;
       last_index_q <= '0;
+      last_atom_q <= 1'b0;
+      last_rmw_q <= 1'b0;
+      last_completes_q <= 1'b0;
       mode_write_q <= 1'b0;
       hold_q <= 1'b0;
       hold_write_q <= 1'b0;
@@ -819,6 +825,9 @@ module thb_sched
       last_valid_q <= col_fire;
       last_write_q <= col_q.write;
       last_index_q <= col_q.index;
+      last_atom_q <= col_q.atom;
+      last_rmw_q <= col_q.rmw;
+      last_completes_q <= col_q.completes;
       mode_write_q <= mode_write_d;
       hold_q <= hold_d;
       keep_bank_q <= keep_bank;
@@ -828,8 +837,7 @@ module thb_sched
       if (hold_start) begin
         hold_write_q <= aged_write_older;
         hold_index_q <= aged_write_older ? wrq_aged_index : rdq_aged_index;
-        hold_done_q <= done_valid & (col_q.write == aged_write_older)
-            & (col_q.index == (aged_write_older ? wrq_aged_index : rdq_aged_index));
+        hold_done_q <= 1'b0;
         batch_q <= '0;
       end else if (hold_q) begin
         hold_done_q <= hold_target_done;

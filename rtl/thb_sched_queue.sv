@@ -149,16 +149,22 @@ module thb_sched_queue
   logic [NB-1:0]                      staged_bank;
   logic [QD-1:0]                      entry_blocked;
   logic [QD-1:0]                      entry_completing;
+  logic [QD-1:0]                      entry_issued;
+  logic [QD-1:0]                      live;
   logic [QD-1:0]                      insert_onehot;
 
+  // The issue and done inputs report the previous cycle's column command. An entry that has
+  // finished stays valid for that cycle, so only its slot is held and every other use skips it.
   always_comb begin
     for (int e = 0; e < QD; e++) begin
+      entry_completing[e] = done_valid & (done_write == WRITE) & (done_index == QW'(e));
+      entry_issued[e] = issue_valid & (issue_index == QW'(e));
+      live[e] = valid_q[e] & ~entry_completing[e];
       entry_open[e] = bank_open[bank_q[e]];
       entry_soon[e] = act_soon[bank_q[e]];
       entry_block[e] = ref_block[bank_q[e]];
-      entry_hit[e] = valid_q[e] & row_hit_q[e] & entry_open[e];
-      entry_aged[e] = valid_q[e] & aged_q[e];
-      entry_completing[e] = done_valid & (done_write == WRITE) & (done_index == QW'(e));
+      entry_hit[e] = live[e] & row_hit_q[e] & entry_open[e];
+      entry_aged[e] = live[e] & aged_q[e];
     end
   end
 
@@ -187,7 +193,7 @@ module thb_sched_queue
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       for (int e = 0; e < QD; e++) begin
-        cam_match[p][e] = valid_q[e] & tail_q[e]
+        cam_match[p][e] = live[e] & tail_q[e]
             & (bank_q[e] == cam_bank[p]) & (row_q[e] == cam_row[p]) & (col_q[e] == cam_col[p]);
       end
     end
@@ -235,7 +241,7 @@ module thb_sched_queue
           wait_q[e] <= 1'b0;
         end
 
-        if (issue_valid && issue_index == QW'(e)) begin
+        if (entry_issued[e]) begin
           if (issue_rmw) rmw_q[e][issue_atom] <= 1'b0;
           else left_q[e][issue_atom] <= 1'b0;
         end
@@ -304,29 +310,31 @@ module thb_sched_queue
       // a write without a stage never keeps or closes a row, and opens one only in a bank that no
       // stage holder waits for, or it could starve the stage holders
       if (WRITE) begin
-        entry_eligible[e] = valid_q[e] & staged_q[e] & (mode_write | (|rmw_q[e]));
-        entry_early_act[e] = valid_q[e] & ~staged_q[e] & ~wait_q[e] & mode_write
+        entry_eligible[e] = live[e] & staged_q[e] & (mode_write | (|rmw_q[e]));
+        entry_early_act[e] = live[e] & ~staged_q[e] & ~wait_q[e] & mode_write
             & ~staged_bank[bank_q[e]] & ~entry_blocked[e];
       end else begin
-        entry_eligible[e]  = valid_q[e] & ~wait_q[e] & ~mode_write & ~entry_blocked[e];
+        entry_eligible[e]  = live[e] & ~wait_q[e] & ~mode_write & ~entry_blocked[e];
         entry_early_act[e] = 1'b0;
       end
     end
   end
 
+  // An entry with an issue still to apply shows its old atoms here (a write that has just sent
+  // its last RMW read would look ready for its WR), so it is held back one more cycle.
   always_comb begin
     for (int e = 0; e < QD; e++) begin
       if (WRITE) begin
-        col_ready_d[e] = valid_q[e] & staged_q[e] & entry_hit[e] & ~entry_block[e]
+        col_ready_d[e] = live[e] & staged_q[e] & entry_hit[e] & ~entry_block[e] & ~entry_issued[e]
             & ((|rmw_q[e]) | stg_ready[stage_q[e]]);
       end else begin
-        col_ready_d[e] = entry_eligible[e] & entry_hit[e] & ~entry_block[e];
+        col_ready_d[e] = entry_eligible[e] & entry_hit[e] & ~entry_block[e] & ~entry_issued[e];
       end
       act_ready_d[e] = (entry_eligible[e] | entry_early_act[e]) & ~entry_open[e] & entry_soon[e]
           & ~entry_block[e];
       pre_ready_d[e] = entry_eligible[e] & entry_open[e] & ~row_hit_q[e]
           & ~keep_bank[bank_q[e]] & ~entry_block[e];
-      stg_ready_d[e] = WRITE & valid_q[e] & ~staged_q[e] & ~wait_q[e];
+      stg_ready_d[e] = WRITE & live[e] & ~staged_q[e] & ~wait_q[e];
       aged_ready_d[e] = entry_aged[e] & ~wait_q[e];
       precharge_ok_d[e] = ~two_hit_bank[bank_q[e]];
     end
@@ -371,7 +379,7 @@ module thb_sched_queue
   always_comb begin
     for (int b = 0; b < NB; b++) begin
       for (int e = 0; e < QD; e++) in_bank[b][e] = (bank_q[e] == BW'(b));
-      staged_bank[b] = |(valid_q & staged_q & in_bank[b]);
+      staged_bank[b] = |(live & staged_q & in_bank[b]);
     end
   end
 
@@ -382,7 +390,7 @@ module thb_sched_queue
       hit_part[b] = hits[0];
       two_hit_part[b] = hits[1];
       aged_part[b] = |(entry_aged & in_bank[b]);
-      pre_need_part[b] = |(pre_ready_q & valid_q & in_bank[b]);
+      pre_need_part[b] = |(pre_ready_q & live & in_bank[b]);
     end
   end
 
@@ -401,6 +409,16 @@ module thb_sched_queue
   logic [QD-1:0] pre_grant;
   logic [QD-1:0] stg_grant;
   logic [QD-1:0] aged_grant;
+  logic [NB-1:0] col_bank_ok;
+  logic [NB-1:0] act_bank_ok;
+  logic [NB-1:0] pre_bank_ok;
+
+  // Bank conditions are merged first, so each entry makes one lookup per command. The refresh
+  // block arrives late and is left to the ready stage, because the candidate outputs already
+  // hide a bank that became blocked since.
+  assign col_bank_ok = bank_open & ~col_bank_block;
+  assign act_bank_ok = ~bank_open & ~act_bank_block;
+  assign pre_bank_ok = bank_open & ~pre_bank_block;
 
   always_comb begin
     for (int e = 0; e < QD; e++) begin
@@ -410,13 +428,11 @@ module thb_sched_queue
       else mode_ok = ~mode_write;
       excluded = (col_excl_valid & (col_excl_index == QW'(e)))
           | (last_valid & (last_index == QW'(e)));
-      col_request[e] = col_ready_q[e] & valid_q[e] & mode_ok & ~excluded & entry_open[e]
-          & ~entry_block[e] & ~col_bank_block[bank_q[e]];
-      act_request[e] = act_ready_q[e] & valid_q[e] & ~entry_open[e] & ~entry_block[e]
-          & ~act_bank_block[bank_q[e]];
-      pre_request[e] = pre_ready_q[e] & valid_q[e] & entry_open[e] & ~pre_bank_block[bank_q[e]];
-      stg_request[e] = stg_ready_q[e] & valid_q[e] & ~staged_q[e];
-      aged_request[e] = aged_ready_q[e] & valid_q[e] & ~wait_q[e];
+      col_request[e] = col_ready_q[e] & live[e] & mode_ok & ~excluded & col_bank_ok[bank_q[e]];
+      act_request[e] = act_ready_q[e] & live[e] & act_bank_ok[bank_q[e]];
+      pre_request[e] = pre_ready_q[e] & live[e] & pre_bank_ok[bank_q[e]];
+      stg_request[e] = stg_ready_q[e] & live[e] & ~staged_q[e];
+      aged_request[e] = aged_ready_q[e] & live[e] & ~wait_q[e];
     end
   end
 
@@ -533,7 +549,7 @@ module thb_sched_queue
     end
   end
 
-  assign chain_free_any = |(valid_q & ~wait_q);
+  assign chain_free_any = |(live & ~wait_q);
   assign empty = ~|valid_q;
 
 `ifndef SYNTHESIS
