@@ -19,8 +19,10 @@ module thb_cmd_pack
 
   typedef logic [NUM_ROW_CAND-1:0] row_vec_t;
   typedef logic [NUM_COL_CAND-1:0] col_vec_t;
-  typedef col_vec_t [NUM_ROW_CAND:0] col_options_t;
-  typedef row_vec_t [NUM_COL_CAND:0] row_options_t;
+  typedef row_vec_t [NUM_ROW_CAND:0] row_per_row_t;
+  typedef row_vec_t [NUM_COL_CAND:0] row_per_col_t;
+  typedef col_vec_t [NUM_ROW_CAND:0] col_per_row_t;
+  typedef col_vec_t [NUM_COL_CAND:0] col_per_col_t;
 
   // maintenance and init first, then ACT ahead of PRE, the PC in turn first
   function automatic row_vec_t pick_row(input row_vec_t eligible, input logic turn);
@@ -58,8 +60,26 @@ module thb_cmd_pack
     return pick;
   endfunction
 
-  // the last option stands for an empty slot on the other bus
-  function automatic col_vec_t select_col(input row_vec_t select, input col_options_t options);
+  // selects by a one-hot pick, the last option standing for no pick
+  function automatic row_vec_t row_by_row(input row_vec_t select, input row_per_row_t options);
+    row_vec_t pick;
+    pick = options[NUM_ROW_CAND] & {NUM_ROW_CAND{select == '0}};
+    for (int unsigned i = 0; i < NUM_ROW_CAND; i++) begin
+      pick |= options[i] & {NUM_ROW_CAND{select[i]}};
+    end
+    return pick;
+  endfunction
+
+  function automatic row_vec_t row_by_col(input col_vec_t select, input row_per_col_t options);
+    row_vec_t pick;
+    pick = options[NUM_COL_CAND] & {NUM_ROW_CAND{select == '0}};
+    for (int unsigned j = 0; j < NUM_COL_CAND; j++) begin
+      pick |= options[j] & {NUM_ROW_CAND{select[j]}};
+    end
+    return pick;
+  endfunction
+
+  function automatic col_vec_t col_by_row(input row_vec_t select, input col_per_row_t options);
     col_vec_t pick;
     pick = options[NUM_ROW_CAND] & {NUM_COL_CAND{select == '0}};
     for (int unsigned i = 0; i < NUM_ROW_CAND; i++) begin
@@ -68,11 +88,11 @@ module thb_cmd_pack
     return pick;
   endfunction
 
-  function automatic row_vec_t select_row(input col_vec_t select, input row_options_t options);
-    row_vec_t pick;
-    pick = options[NUM_COL_CAND] & {NUM_ROW_CAND{select == '0}};
+  function automatic col_vec_t col_by_col(input col_vec_t select, input col_per_col_t options);
+    col_vec_t pick;
+    pick = options[NUM_COL_CAND] & {NUM_COL_CAND{select == '0}};
     for (int unsigned j = 0; j < NUM_COL_CAND; j++) begin
-      pick |= options[j] & {NUM_ROW_CAND{select[j]}};
+      pick |= options[j] & {NUM_COL_CAND{select[j]}};
     end
     return pick;
   endfunction
@@ -85,21 +105,22 @@ module thb_cmd_pack
   logic                         col_turn;
   row_vec_t                     row_offer;
   col_vec_t                     col_offer;
-  row_vec_t                     row_cross0;
-  col_vec_t                     col_cross0;
-  col_options_t                 col_pick0_if;
-  col_options_t                 col_pick1_if;
-  row_options_t                 row_pick1_if;
-  logic                         act_in_slot0;
+  row_vec_t                     row_is_act;
+  row_vec_t     [NUM_SLOTS-1:0] row_legal;
+  col_vec_t     [NUM_SLOTS-1:0] col_legal;
+  row_per_row_t                 row_cross;
+  col_per_row_t                 row_cross_col;
+  row_per_col_t                 col_cross_row;
+  col_per_col_t                 col_cross;
+  col_per_row_t                 col_pick0_if;
+  row_per_row_t                 row_pick1_if;
+  col_per_row_t                 col_pick1_if;
   row_vec_t                     row_pick0;
   row_vec_t                     row_pick1;
   col_vec_t                     col_pick0;
   col_vec_t                     col_pick1;
   row_vec_t     [NUM_SLOTS-1:0] row_pick;
   col_vec_t     [NUM_SLOTS-1:0] col_pick;
-  row_vec_t                     row_is_act;
-  row_vec_t     [NUM_SLOTS-1:0] row_legal;
-  col_vec_t     [NUM_SLOTS-1:0] col_legal;
 
   // offers, reads only with room in the tag FIFO
   always_comb begin
@@ -118,7 +139,30 @@ module thb_cmd_pack
     end
   end
 
-  // slot 0, with the column pick made for each row pick at once
+  // what each possible slot 0 pick takes from slot 1, the last entry for no pick
+  // An ACT in slot 0 also holds row slot 1, and a pick is never placed twice.
+  always_comb begin
+    for (int unsigned i = 0; i <= NUM_ROW_CAND; i++) begin
+      row_cross[i]     = '0;
+      row_cross_col[i] = '0;
+      if (i < NUM_ROW_CAND) begin
+        row_cross[i]     = pair_cross[i][NUM_ROW_CAND-1:0] | {NUM_ROW_CAND{row_is_act[i]}};
+        row_cross[i][i]  = 1'b1;
+        row_cross_col[i] = pair_cross[i][NUM_CAND-1:NUM_ROW_CAND];
+      end
+    end
+    for (int unsigned j = 0; j <= NUM_COL_CAND; j++) begin
+      col_cross_row[j] = '0;
+      col_cross[j]     = '0;
+      if (j < NUM_COL_CAND) begin
+        col_cross_row[j] = pair_cross[NUM_ROW_CAND+j][NUM_ROW_CAND-1:0];
+        col_cross[j]     = pair_cross[NUM_ROW_CAND+j][NUM_CAND-1:NUM_ROW_CAND];
+        col_cross[j][j]  = 1'b1;
+      end
+    end
+  end
+
+  // slot 0, the column pick made for each row pick at once
   always_comb begin
     for (int unsigned i = 0; i <= NUM_ROW_CAND; i++) begin
       col_vec_t blocked;
@@ -127,48 +171,39 @@ module thb_cmd_pack
     end
   end
 
-  assign row_pick0    = pick_row(row_offer & row_legal[0], row_turn);
-  assign act_in_slot0 = |(row_pick0 & row_is_act);
-  assign col_pick0    = select_col(row_pick0, col_pick0_if);
+  assign row_pick0 = pick_row(row_offer & row_legal[0], row_turn);
+  assign col_pick0 = col_by_row(row_pick0, col_pick0_if);
 
-  // what the slot 0 picks forbid in slot 1
+  // slot 1 for every slot 0 outcome
+  // Both slot 1 picks are made for each pair of slot 0 picks and for each row pick of slot 1, and
+  // the slot 0 picks select among them last, so slot 1 settles one select after row_pick0.
   always_comb begin
-    row_cross0 = '0;
-    col_cross0 = '0;
-    for (int unsigned i = 0; i < NUM_ROW_CAND; i++) begin
-      row_cross0 |= {NUM_ROW_CAND{row_pick0[i]}} & pair_cross[i][NUM_ROW_CAND-1:0];
-      col_cross0 |= {NUM_COL_CAND{row_pick0[i]}} & pair_cross[i][NUM_CAND-1:NUM_ROW_CAND];
-    end
-    for (int unsigned j = 0; j < NUM_COL_CAND; j++) begin
-      col_cross0 |= {NUM_COL_CAND{col_pick0[j]}} & pair_cross[NUM_ROW_CAND+j][NUM_CAND-1:NUM_ROW_CAND];
-    end
-  end
-
-  // row slot 1, empty behind an ACT, picked for each column pick of slot 0
-  always_comb begin
-    row_vec_t base;
-    base = row_offer & row_legal[1] & ~row_pick0 & ~row_cross0 & {NUM_ROW_CAND{!act_in_slot0}};
-    for (int unsigned j = 0; j <= NUM_COL_CAND; j++) begin
-      row_vec_t blocked;
-      blocked = (j < NUM_COL_CAND) ? pair_cross[NUM_ROW_CAND+j][NUM_ROW_CAND-1:0] : '0;
-      row_pick1_if[j] = pick_row(base & ~blocked, row_turn);
-    end
-  end
-
-  assign row_pick1 = select_row(col_pick0, row_pick1_if);
-
-  // column slot 1, picked for each row pick of slot 1
-  always_comb begin
-    col_vec_t base;
-    base = col_offer & col_legal[1] & ~col_pick0 & ~col_cross0;
     for (int unsigned i = 0; i <= NUM_ROW_CAND; i++) begin
-      col_vec_t blocked;
-      blocked = (i < NUM_ROW_CAND) ? pair_same[i] : '0;
-      col_pick1_if[i] = pick_col(base & ~blocked, col_turn);
+      row_per_col_t row_if_col;
+      col_per_col_t col_if_col;
+      for (int unsigned j = 0; j <= NUM_COL_CAND; j++) begin
+        row_vec_t     row_free;
+        col_vec_t     col_free;
+        row_vec_t     row_choice;
+        col_per_row_t col_if_row;
+        row_free   = row_offer & row_legal[1] & ~row_cross[i] & ~col_cross_row[j];
+        col_free   = col_offer & col_legal[1] & ~row_cross_col[i] & ~col_cross[j];
+        row_choice = pick_row(row_free, row_turn);
+        for (int unsigned k = 0; k <= NUM_ROW_CAND; k++) begin
+          col_vec_t blocked;
+          blocked = (k < NUM_ROW_CAND) ? pair_same[k] : '0;
+          col_if_row[k] = pick_col(col_free & ~blocked, col_turn);
+        end
+        row_if_col[j] = row_choice;
+        col_if_col[j] = col_by_row(row_choice, col_if_row);
+      end
+      row_pick1_if[i] = row_by_col(col_pick0_if[i], row_if_col);
+      col_pick1_if[i] = col_by_col(col_pick0_if[i], col_if_col);
     end
   end
 
-  assign col_pick1 = select_col(row_pick1, col_pick1_if);
+  assign row_pick1 = row_by_row(row_pick0, row_pick1_if);
+  assign col_pick1 = col_by_row(row_pick0, col_pick1_if);
 
   // placed commands
   assign row_pick = {row_pick1, row_pick0};

@@ -58,6 +58,14 @@ module thb_timing
   // no command before the derived delays below have loaded
   localparam int unsigned RESET_SLOTS = 2 * NUM_SLOTS;
 
+  function automatic slot_wait_t plus(input slot_wait_t wait_slots, input logic [CW-1:0] delay);
+    slot_wait_t result;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      result[s] = wait_slots[s] + delay;
+    end
+    return result;
+  endfunction
+
   function automatic logic [CW-1:0] larger(input logic [CW-1:0] a, input logic [CW-1:0] b);
     return (a > b) ? a : b;
   endfunction
@@ -113,7 +121,6 @@ module thb_timing
   slot_wait_t    after_read_done;
   slot_wait_t    until_read_done;
   logic [CW-1:0] trp;
-  logic [CW-1:0] trp_until;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,7 +180,6 @@ module thb_timing
       after_read_done  <= '0;
       until_read_done  <= UNTIL_ZERO;
       trp              <= '0;
-      trp_until        <= CW'(NUM_SLOTS);
     end else begin
       after_rp         <= wait_after(CW'(timing.trp));
       until_rp         <= wait_from(CW'(timing.trp));
@@ -213,7 +219,29 @@ module thb_timing
       after_read_done  <= wait_after(read_done);
       until_read_done  <= wait_from(read_done);
       trp              <= CW'(timing.trp);
-      trp_until        <= CW'(timing.trp) + CW'(NUM_SLOTS);
+    end
+  end
+
+  // tRP terms of the auto-precharge
+  logic [CW-1:0] trp_minus_two;
+  slot_wait_t    after_rtp_rp;
+  slot_wait_t    until_rtp_rp;
+  slot_wait_t    after_write_rp;
+  slot_wait_t    until_write_rp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trp_minus_two  <= '0 - CW'(NUM_SLOTS);
+      after_rtp_rp   <= '0;
+      until_rtp_rp   <= UNTIL_ZERO;
+      after_write_rp <= '0;
+      until_write_rp <= UNTIL_ZERO;
+    end else begin
+      trp_minus_two  <= CW'(timing.trp) - CW'(NUM_SLOTS);
+      after_rtp_rp   <= plus(wait_after(CW'(timing.trtp)), CW'(timing.trp));
+      until_rtp_rp   <= plus(wait_from(CW'(timing.trtp)), CW'(timing.trp));
+      after_write_rp <= plus(wait_after(write_recovery), CW'(timing.trp));
+      until_write_rp <= plus(wait_from(write_recovery), CW'(timing.trp));
     end
   end
 
@@ -262,8 +290,7 @@ module thb_timing
   logic [NUM_PC-1:0][NB-1:0][  NUM_SLOTS:0] bank_rc_ok;
   logic [NUM_PC-1:0][NB-1:0][  NUM_SLOTS:0] bank_rp_ok;
   logic [NUM_PC-1:0][NB-1:0][  NUM_SLOTS:0] bank_rfcsb_ok;
-  logic [NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_ras_ok;
-  logic [NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_column_pre_ok;
+  logic [NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_pre_ok;
   logic [NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_rcd_ok;
   logic [NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_act_spacing_ok;
   logic [NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_refsb_spacing_ok;
@@ -313,15 +340,18 @@ module thb_timing
           .until_rcd         (until_rcd),
           .until_rrd         (until_rrd),
           .until_rrefd       (until_rrefd),
+          .after_rtp_rp      (after_rtp_rp),
+          .after_write_rp    (after_write_rp),
+          .until_rtp_rp      (until_rtp_rp),
+          .until_write_rp    (until_write_rp),
           .trp               (trp),
-          .trp_until         (trp_until),
+          .trp_minus_two     (trp_minus_two),
           .open              (bank_open[p][b]),
           .row               (bank_row[p][b]),
           .rc_ok             (bank_rc_ok[p][b]),
           .rp_ok             (bank_rp_ok[p][b]),
           .rfcsb_ok          (bank_rfcsb_ok[p][b]),
-          .ras_ok            (bank_ras_ok[p][b]),
-          .column_pre_ok     (bank_column_pre_ok[p][b]),
+          .pre_ok            (bank_pre_ok[p][b]),
           .rcd_ok            (bank_rcd_ok[p][b]),
           .act_spacing_ok    (bank_act_spacing_ok[p][b]),
           .refsb_spacing_ok  (bank_refsb_spacing_ok[p][b]),
@@ -535,7 +565,7 @@ module thb_timing
         for (int b = 0; b < NB; b++) begin
           pc_closed_ok[p][s] = pc_closed_ok[p][s] && !bank_open[p][b] && bank_rp_ok[p][b][s];
           pc_refreshed_ok[p][s] = pc_refreshed_ok[p][s] && bank_rfcsb_ok[p][b][s];
-          pc_pre_ok[p][s] = pc_pre_ok[p][s] && bank_ras_ok[p][b][s] && bank_column_pre_ok[p][b][s];
+          pc_pre_ok[p][s] = pc_pre_ok[p][s] && bank_pre_ok[p][b][s];
         end
       end
     end
@@ -562,8 +592,7 @@ module thb_timing
           ROW_ACT:
           legal = pc_free && bank_idle && bank_rc_ok[pc][b][s] && bank_act_spacing_ok[pc][b][s]
                 && pc_faw_ok[pc][s];
-          ROW_PRE:
-          legal = pc_free && in_range && bank_ras_ok[pc][b][s] && bank_column_pre_ok[pc][b][s];
+          ROW_PRE: legal = pc_free && in_range && bank_pre_ok[pc][b][s];
           ROW_PREA: legal = pc_free && pc_pre_ok[pc][s];
           ROW_REFSB: legal = pc_free && bank_idle && bank_refsb_spacing_ok[pc][b][s];
           ROW_REF: legal = pc_free && pc_closed_ok[pc][s] && pc_refreshed_ok[pc][s];

@@ -35,15 +35,18 @@ module thb_timing_bank
     input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] until_rcd,
     input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] until_rrd,
     input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] until_rrefd,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] after_rtp_rp,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] after_write_rp,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] until_rtp_rp,
+    input  logic [    NUM_SLOTS-1:0][        WIDTH-1:0] until_write_rp,
     input  logic [        WIDTH-1:0]                    trp,
-    input  logic [        WIDTH-1:0]                    trp_until,
+    input  logic [        WIDTH-1:0]                    trp_minus_two,
     output logic                                        open,
     output logic [CFG.ROW_WIDTH-1:0]                    row,
     output logic [      NUM_SLOTS:0]                    rc_ok,
     output logic [      NUM_SLOTS:0]                    rp_ok,
     output logic [      NUM_SLOTS:0]                    rfcsb_ok,
-    output logic [    NUM_SLOTS-1:0]                    ras_ok,
-    output logic [    NUM_SLOTS-1:0]                    column_pre_ok,
+    output logic [    NUM_SLOTS-1:0]                    pre_ok,
     output logic [    NUM_SLOTS-1:0]                    rcd_ok,
     output logic [    NUM_SLOTS-1:0]                    act_spacing_ok,
     output logic [    NUM_SLOTS-1:0]                    refsb_spacing_ok,
@@ -65,8 +68,10 @@ module thb_timing_bank
   logic [CFG.ROW_WIDTH-1:0]            row_next;
 
   logic [        WIDTH-1:0]            pre_wait;
-  logic [    NUM_SLOTS-1:0][WIDTH-1:0] read_precharge;
-  logic [    NUM_SLOTS-1:0][WIDTH-1:0] write_precharge;
+  logic [    NUM_SLOTS-1:0]            ras_ok;
+  logic [    NUM_SLOTS-1:0]            column_pre_ok;
+  logic [        WIDTH-1:0]            pre_rp;
+  logic [        WIDTH-1:0]            pre_rp_until;
   logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_rda;
   logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_wra;
   logic [    NUM_SLOTS-1:0][WIDTH-1:0] until_rda;
@@ -105,19 +110,38 @@ module thb_timing_bank
   // auto-precharge
   // An RDA or WRA precharges at the later of the bank's earliest PRE and its own tRTP or write
   // recovery, and tRP runs from there. The earliest PRE includes the write recovery of an earlier WR,
-  // which can still be running when an RDA issues after tWTR.
-  assign pre_wait = (ras_wait > column_pre_wait) ? ras_wait : column_pre_wait;
+  // which can still be running when an RDA issues after tWTR. The earliest PRE has a counter of its
+  // own, and the tRP sums are formed beside the compares rather than after them.
+  assign pre_rp       = pre_wait + trp_minus_two;
+  assign pre_rp_until = pre_wait + trp;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      read_precharge[s] = (pre_wait > until_rtp[s]) ? pre_wait - WIDTH'(NUM_SLOTS) : after_rtp[s];
-      write_precharge[s] = (pre_wait > until_write[s]) ? pre_wait - WIDTH'(NUM_SLOTS) : after_write[s];
-      after_rda[s] = read_precharge[s] + trp;
-      after_wra[s] = write_precharge[s] + trp;
-      until_rda[s] = read_precharge[s] + trp_until;
-      until_wra[s] = write_precharge[s] + trp_until;
+      logic rtp_first;
+      logic write_first;
+      rtp_first    = pre_wait <= until_rtp[s];
+      write_first  = pre_wait <= until_write[s];
+      after_rda[s] = rtp_first ? after_rtp_rp[s] : pre_rp;
+      until_rda[s] = rtp_first ? until_rtp_rp[s] : pre_rp_until;
+      after_wra[s] = write_first ? after_write_rp[s] : pre_rp;
+      until_wra[s] = write_first ? until_write_rp[s] : pre_rp_until;
     end
   end
+
+  thb_timing_counter #(
+      .WIDTH      (WIDTH),
+      .NUM_OPTIONS(3 * NUM_SLOTS),
+      .NUM_LIMITS (NUM_SLOTS),
+      .SOON_SLOTS (SOON_SLOTS)
+  ) u_pre (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .option_wait ({after_write, after_rtp, after_ras}),
+      .option_until({until_write, until_rtp, until_ras}),
+      .option_hit  ({wr_hit, rd_hit, act_hit}),
+      .wait_slots  (pre_wait),
+      .ok          (pre_ok)
+  );
 
   // ACT to ACT, tRC
   thb_timing_counter #(
@@ -260,7 +284,14 @@ module thb_timing_bank
 
     a_refsb_needs_closed :
     assert property (@(posedge clk) disable iff (!rst_n) refsb_hit[s] |-> !open_before[s]);
+
+    a_pre_ok :
+    assert property (@(posedge clk) disable iff (!rst_n) pre_ok[s] == (ras_ok[s] && column_pre_ok[s]));
   end
+
+  a_pre_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pre_wait == ((ras_wait > column_pre_wait) ? ras_wait : column_pre_wait));
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -12,52 +12,60 @@ module thb_timing_faw
 );
 
   localparam int unsigned WINDOW_ACTS = 4;
+  localparam int unsigned INDEX_WIDTH = $clog2(WINDOW_ACTS);
 
-  // window[0] is the newest ACT, each entry counts down to the slot at which its ACT leaves the window
+  // The last four ACTs sit in a ring, each entry counting down to the slot at which its ACT leaves
+  // the window. An ACT overwrites the oldest entry alone, so the late ACT select drives one entry
+  // rather than shifting all four.
   logic [WINDOW_ACTS-1:0][WIDTH-1:0] window;
   logic [WINDOW_ACTS-1:0][WIDTH-1:0] step;
   logic [WINDOW_ACTS-1:0][WIDTH-1:0] window_next;
+  logic [INDEX_WIDTH-1:0]            oldest;
+  logic [INDEX_WIDTH-1:0]            second;
   logic [  NUM_SLOTS-1:0]            idle_ok;
   logic [  NUM_SLOTS-1:0]            shift_ok;
   logic [  NUM_SLOTS-1:0]            ok_next;
   logic [      WIDTH-1:0]            newest;
+  logic                              act;
+
+  assign second = oldest + 1'b1;
 
   always_comb begin
     for (int i = 0; i < WINDOW_ACTS; i++) begin
       step[i] = (window[i] > WIDTH'(NUM_SLOTS)) ? window[i] - WIDTH'(NUM_SLOTS) : '0;
     end
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      idle_ok[s]  = window[WINDOW_ACTS-1] <= WIDTH'(s + NUM_SLOTS);
-      shift_ok[s] = window[WINDOW_ACTS-2] <= WIDTH'(s + NUM_SLOTS);
+      idle_ok[s]  = window[oldest] <= WIDTH'(s + NUM_SLOTS);
+      shift_ok[s] = window[second] <= WIDTH'(s + NUM_SLOTS);
     end
   end
 
   // late select
   always_comb begin
+    act    = act_hit != '0;
     newest = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       newest = newest | (after_faw[s] & {WIDTH{act_hit[s]}});
     end
-    if (act_hit != '0) begin
-      window_next = {step[WINDOW_ACTS-2:0], newest};
-      ok_next     = shift_ok;
-    end else begin
-      window_next = step;
-      ok_next     = idle_ok;
+    for (int i = 0; i < WINDOW_ACTS; i++) begin
+      window_next[i] = (act && (oldest == INDEX_WIDTH'(i))) ? newest : step[i];
     end
+    ok_next = act ? shift_ok : idle_ok;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window <= '0;
+      oldest <= '0;
       ok     <= '1;
     end else begin
       window <= window_next;
+      oldest <= act ? second : oldest;
       ok     <= ok_next;
     end
   end
 
-  assign oldest_wait = window[WINDOW_ACTS-1];
+  assign oldest_wait = window[oldest];
 
 `ifndef SYNTHESIS
   // assertions sample rst_n on the clock, the flops use it asynchronously
