@@ -158,9 +158,11 @@ module tb;
   logic rst_n_seen = 1'b0;
   always @(posedge clk) begin
     if (!rst_n || !rst_n_seen) begin
-      if (axi_rsp.aw_ready === 1'b1 || axi_rsp.w_ready === 1'b1 || axi_rsp.ar_ready === 1'b1 ||
-          axi_rsp.b_valid === 1'b1 || axi_rsp.r_valid === 1'b1)
-        fail_check("AXI ready or valid asserted in reset or in the first cycle after it");
+      if (axi_rsp.aw_ready !== 1'b0 || axi_rsp.w_ready !== 1'b0 || axi_rsp.ar_ready !== 1'b0 ||
+          axi_rsp.b_valid !== 1'b0 || axi_rsp.r_valid !== 1'b0 || apb_rsp.pready !== 1'b0 ||
+          irq !== 1'b0 || phy_req.dram_rst_n !== 1'b0 || phy_req.cke !== 1'b0)
+        fail_check(
+            "ready, valid, irq, dram_rst_n or cke not low in reset or the first cycle after");
       else pass_check();
     end
     rst_n_seen <= rst_n;
@@ -169,8 +171,8 @@ module tb;
   task automatic finish_test();
     repeat (20) @(posedge clk);
     if (error_count == 0 && check_count > 0) begin
-      $display("%0d checks, %0d R beats, %0d reads and %0d writes completed", check_count,
-               model.beats_checked, model.reads_done, model.writes_done);
+      $display("%0d checks, %0d R beats, %0d reads and %0d writes completed in %0d cycles",
+               check_count, model.beats_checked, model.reads_done, model.writes_done, cycle);
       $display("TEST PASSED");
     end else begin
       if (check_count == 0) $error("no check ran");

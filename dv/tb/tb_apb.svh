@@ -11,7 +11,6 @@ bit sr_enable = 1'b0;
 bit sr_request = 1'b0;
 int sr_idle = 4096;
 bit [8:0] irq_enable = 9'h1FF;
-longint unsigned init_done_cycle;
 
 task apb_access(bit write, bit [11:0] address, bit [31:0] write_data, output bit [31:0] read_data,
                 output bit slverr);
@@ -115,7 +114,6 @@ task initialize(int limit = 20000);
     polls++;
   end
   expect_true(status[STATUS_INIT_DONE], "init sequence did not complete");
-  init_done_cycle = cycle;
 
   // the last MRS reaches the PHY in the cycle after it is chosen
   repeat (2) @(posedge vif.clk);

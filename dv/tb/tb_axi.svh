@@ -48,9 +48,9 @@ always @(posedge clk) begin
     if (env.ar_busy && axi_rsp.ar_ready === 1'b1) begin
       model.read_accepted(ar_current, cycle);
       if (rules.measure_acts) begin
-        tb_location_t loc;
-        loc = decode_line(longint'(ar_current.addr) >> LINE_OFFSET_WIDTH);
-        rules.add_need(loc.pc, loc.bank, loc.row, 2 * (longint'(cycle) + 4));
+        tb_location_t location;
+        location = decode_line(longint'(ar_current.addr) >> LINE_OFFSET_WIDTH);
+        rules.add_need(location.pc, location.bank, location.row, 2 * (longint'(cycle) + 4));
       end
       env.last_ar_cycle = cycle;
       env.ar_count++;
@@ -129,7 +129,6 @@ always @(posedge clk) begin
                   "R valid dropped or payload changed before the handshake");
     end
     if (axi_rsp.r_valid === 1'b1 && r_ready) begin
-      env.last_r_cycle = cycle;
       model.check_r(int'(axi_rsp.r.id), axi_rsp.r.data, axi_rsp.r.resp, axi_rsp.r.last, cycle);
       env.r_beats++;
       r_stalled = 1'b0;

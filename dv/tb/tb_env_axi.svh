@@ -12,7 +12,6 @@ bit w_busy = 1'b0;
 int w_beat = 0;
 
 longint unsigned last_ar_cycle;
-longint unsigned last_r_cycle;
 longint unsigned r_beats = 0;
 longint unsigned b_count = 0;
 longint unsigned ar_count = 0;
@@ -30,11 +29,13 @@ endfunction
 
 function void send_read(tb_burst burst);
   burst.is_write = 1'b0;
+  burst.id = burst.id % id_count;
   ar_queue.push_back(burst);
 endfunction
 
 function void send_write(tb_burst burst);
   burst.is_write = 1'b1;
+  burst.id = burst.id % id_count;
   aw_queue.push_back(burst);
   w_queue.push_back(burst);
 endfunction

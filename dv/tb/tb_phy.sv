@@ -20,25 +20,15 @@ module tb_phy
   } pending_read_t;
 
   longint unsigned count = 0;
-  bit row_open[NUM_PC][BANK_LIMIT];
   int open_row[NUM_PC][BANK_LIMIT];
   pending_write_t write_slots[longint unsigned];
   pending_read_t read_slots[longint unsigned];
-  longint unsigned reads_returned = 0;
-  longint unsigned writes_captured = 0;
 
   function automatic longint unsigned slot_key(longint unsigned slot, int pc);
     return slot * NUM_PC + longint'(pc);
   endfunction
 
-  function automatic void close_all(int pc);
-    for (int bank = 0; bank < BANK_LIMIT; bank++) row_open[pc][bank] = 1'b0;
-  endfunction
-
-  initial begin
-    for (int pc = 0; pc < NUM_PC; pc++) close_all(pc);
-    phy_rsp = '0;
-  end
+  initial phy_rsp = '0;
 
   always @(posedge clk) begin
     longint unsigned sampled;
@@ -51,7 +41,6 @@ module tb_phy
       device.clear();
       write_slots.delete();
       read_slots.delete();
-      for (int pc = 0; pc < NUM_PC; pc++) close_all(pc);
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         longint unsigned slot;
@@ -73,23 +62,14 @@ module tb_phy
               fail_check($sformatf("slot %0d PC%0d: no write data at WL for a WR", slot, pc));
             else begin
               device.write_word(target.key, target.word, word.data, word.dm, ecc_mode);
-              writes_captured++;
             end
           end else if (word.valid) begin
             fail_check($sformatf("slot %0d PC%0d: write data valid with no WR due", slot, pc));
           end
         end
 
-        // row commands
-        case (row_cmd.cmd)
-          ROW_ACT: begin
-            row_open[row_cmd.pc][row_cmd.bank] = 1'b1;
-            open_row[row_cmd.pc][row_cmd.bank] = int'(row_cmd.row);
-          end
-          ROW_PRE:  row_open[row_cmd.pc][row_cmd.bank] = 1'b0;
-          ROW_PREA: close_all(int'(row_cmd.pc));
-          default:  ;
-        endcase
+        // the device needs only the row of each ACT to place column commands
+        if (row_cmd.cmd == ROW_ACT) open_row[row_cmd.pc][row_cmd.bank] = int'(row_cmd.row);
 
         // column commands
         if (col_cmd.cmd inside {COL_RD, COL_RDA, COL_WR, COL_WRA}) begin
@@ -118,7 +98,6 @@ module tb_phy
               write_slots[slot_key(slot+longint'(timing.wl+w), pc)] = target;
             end
           end
-          if (col_cmd.cmd inside {COL_RDA, COL_WRA}) row_open[pc][bank] = 1'b0;
         end
       end
     end
@@ -146,7 +125,6 @@ module tb_phy
           next.rdata[pc][s].data = read_slots[key].data;
           next.rdata[pc][s].dm = read_slots[key].dm;
           read_slots.delete(key);
-          reads_returned++;
         end
       end
     end

@@ -10,7 +10,6 @@ package tb_pkg;
   localparam bit [1:0] BURST_INCR = 2'b01;
   localparam bit [1:0] BURST_WRAP = 2'b10;
   localparam bit [1:0] RESP_OKAY = 2'b00;
-  localparam bit [1:0] RESP_EXOKAY = 2'b01;
   localparam bit [1:0] RESP_SLVERR = 2'b10;
   localparam bit [1:0] RESP_DECERR = 2'b11;
 
@@ -173,14 +172,14 @@ package tb_pkg;
   function automatic void add_register(
       ref tb_reg_t table_out[$], input string name, input bit [11:0] offset,
       input tb_access_e access, input bit locked, input bit [31:0] reset, input bit [31:0] mask);
-    tb_reg_t r;
-    r.name   = name;
-    r.offset = offset;
-    r.access = access;
-    r.locked = locked;
-    r.reset  = reset;
-    r.mask   = mask;
-    table_out.push_back(r);
+    tb_reg_t entry;
+    entry.name   = name;
+    entry.offset = offset;
+    entry.access = access;
+    entry.locked = locked;
+    entry.reset  = reset;
+    entry.mask   = mask;
+    table_out.push_back(entry);
   endfunction
 
   // every mapped register with its reset value in this build
@@ -273,12 +272,12 @@ package tb_pkg;
   endfunction
 
   function automatic tb_location_t decode_line(longint unsigned line);
-    tb_location_t loc;
-    loc.pc   = line[0];
-    loc.col  = int'((line >> 1) & 15);
-    loc.bank = int'((line >> 5) & (num_banks - 1));
-    loc.row  = int'((line >> (5 + bank_bits())) & ((1 << row_width) - 1));
-    return loc;
+    tb_location_t location;
+    location.pc   = line[0];
+    location.col  = int'((line >> 1) & 15);
+    location.bank = int'((line >> 5) & (num_banks - 1));
+    location.row  = int'((line >> (5 + bank_bits())) & ((1 << row_width) - 1));
+    return location;
   endfunction
 
   function automatic longint unsigned encode_line(bit pc, int bank, int row, int col);
@@ -357,7 +356,6 @@ package tb_pkg;
     longint unsigned t_response;
     bit responded;
     int beats_seen;
-    int serial;
 
     function int unsigned bytes_per_beat();
       return 1 << size;
@@ -427,15 +425,15 @@ package tb_pkg;
 
   // ECC state of one stored codeword, kept by the reference model
   typedef enum int {
-    CW_SINGLE,
-    CW_DOUBLE,
-    CW_POISON
-  } tb_cw_kind_e;
+    FAULT_SINGLE,
+    FAULT_DOUBLE,
+    FAULT_POISON
+  } tb_fault_kind_e;
 
   typedef struct {
-    tb_cw_kind_e kind;
-    bit [63:0]   flips;
-  } tb_cw_fault_t;
+    tb_fault_kind_e kind;
+    bit [63:0] flips;
+  } tb_fault_t;
 
   // transaction-level reference model
   class tb_ref_model;
@@ -443,13 +441,12 @@ package tb_pkg;
     tb_burst recent_writes[$];
     tb_burst reads_by_id[int unsigned][$];
     tb_burst writes_in_order[$];
-    tb_cw_fault_t faults[longint unsigned];
+    tb_fault_t faults[longint unsigned];
     int unsigned outstanding_reads;
     bit unwritten_known = 1'b1;
     bit [1:0] error_mode_resp = RESP_OKAY;
     bit error_mode = 1'b0;
     bit error_either = 1'b0;
-    int serial_count = 0;
     int unsigned reads_done = 0;
     int unsigned writes_done = 0;
     int unsigned beats_checked = 0;
@@ -499,9 +496,8 @@ package tb_pkg;
     endfunction
 
     function void read_accepted(tb_burst burst, longint unsigned now);
-      burst.t_request = now;
+      burst.t_request  = now;
       burst.beats_seen = 0;
-      burst.serial = serial_count++;
       predict_resp(burst);
       reads_by_id[burst.id].push_back(burst);
       outstanding_reads++;
@@ -510,7 +506,6 @@ package tb_pkg;
     function void write_accepted(tb_burst burst, longint unsigned now);
       burst.t_request = now;
       burst.responded = 1'b0;
-      burst.serial = serial_count++;
       predict_resp(burst);
       writes_in_order.push_back(burst);
       if (burst.expect_resp == RESP_OKAY || burst.resp_either) recent_writes.push_back(burst);
@@ -584,8 +579,8 @@ package tb_pkg;
         for (int cw = 0; cw < CODEWORDS_PER_ATOM; cw++) begin
           key = (base >> 3) + 4 * atom + cw;
           if (!faults.exists(key)) continue;
-          if (covered[cw] == 8'hff || faults[key].kind == CW_SINGLE) faults.delete(key);
-          else faults[key].kind = CW_POISON;
+          if (covered[cw] == 8'hff || faults[key].kind == FAULT_SINGLE) faults.delete(key);
+          else faults[key].kind = FAULT_POISON;
         end
       end
     endfunction
@@ -644,7 +639,7 @@ package tb_pkg;
         for (int cw = 0; cw < CODEWORDS_PER_ATOM; cw++) begin
           longint unsigned key;
           key = (base >> 3) + 4 * atom + cw;
-          if (faults.exists(key) && faults[key].kind != CW_SINGLE) return 1'b1;
+          if (faults.exists(key) && faults[key].kind != FAULT_SINGLE) return 1'b1;
         end
       end
       return 1'b0;
@@ -737,7 +732,7 @@ package tb_pkg;
           longint unsigned address;
           address = base + lane;
           known[lane] = base_value(address, burst.t_request, expected[lane]);
-          if (ecc_mode && faults.exists(address >> 3) && faults[address>>3].kind != CW_SINGLE)
+          if (ecc_mode && faults.exists(address >> 3) && faults[address>>3].kind != FAULT_SINGLE)
             expected[lane] ^= faults[address>>3].flips[8*(address%8)+:8];
         end
       end
@@ -817,18 +812,13 @@ package tb_pkg;
     endfunction
 
     // mark one stored codeword as carrying bit flips
-    function void add_fault(longint unsigned address, tb_cw_kind_e kind, bit [63:0] flips);
-      tb_cw_fault_t fault;
+    function void add_fault(longint unsigned address, tb_fault_kind_e kind, bit [63:0] flips);
+      tb_fault_t fault;
       fault.kind = kind;
       fault.flips = flips;
       faults[address>>3] = fault;
     endfunction
 
-    // fold everything in flight, used when the bench is idle
-    function void settle();
-      foreach (recent_writes[i]) if (recent_writes[i].responded) apply_write(recent_writes[i]);
-      recent_writes.delete();
-    endfunction
   endclass
 
   tb_ref_model model = new();

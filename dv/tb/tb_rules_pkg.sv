@@ -74,15 +74,14 @@ package tb_rules_pkg;
     // refresh debt in commands, per PC
     bit refresh_armed;
     bit refresh_running;
+    longint refresh_stop_slot = -1;
     bit irq_prev;
     int debt[NUM_PC];
     longint interval_count[NUM_PC];
     bit over_limit[NUM_PC];
     int max_debt_seen[NUM_PC];
-    int min_debt_seen[NUM_PC];
     int refresh_commands[NUM_PC];
     bit [TEMP_WIDTH-1:0] temp_prev;
-    longint unsigned debt_checks;
 
     // counters for reports
     longint unsigned commands_seen;
@@ -127,7 +126,6 @@ package tb_rules_pkg;
         interval_count[pc] = 0;
         over_limit[pc] = 1'b0;
         max_debt_seen[pc] = 0;
-        min_debt_seen[pc] = 0;
         refresh_commands[pc] = 0;
         act_count[pc] = 0;
       end
@@ -315,6 +313,7 @@ package tb_rules_pkg;
           refresh_paid(pc, slot, text);
         end
         ROW_PDE: begin
+          refresh_paid_up(slot, text);
           after(slot, any_last_rd, timing.rl + 2, text, "RD to PDE (RL + 2)");
           after(slot, any_last_wr, timing.wl + 2 + timing.twr, text, "WR to PDE (WL + 2 + tWR)");
           power = PWR_POWER_DOWN;
@@ -327,6 +326,7 @@ package tb_rules_pkg;
           last_pdx = slot;
         end
         ROW_SRE: begin
+          refresh_paid_up(slot, text);
           for (int p = 0; p < NUM_PC; p++) begin
             after(slot, last_ref[p], timing.trfc, text, $sformatf("REF to SRE (tRFC) of PC%0d", p));
             for (int b = 0; b < num_banks; b++) begin
@@ -404,28 +404,25 @@ package tb_rules_pkg;
         after(slot, pc_last_wr[pc], timing.wl + 2 + timing.twtr, text, "WR to RD (WL + 2 + tWTR)");
         pc_last_rd[pc] = slot;
         any_last_rd = slot;
-        if (cmd.cmd == COL_RD) last_rd[pc][bank] = slot;
-        else begin
-          precharge_at = slot + timing.trtp;
-          if (last_act[pc][bank] + timing.tras > precharge_at)
-            precharge_at = last_act[pc][bank] + timing.tras;
-          closed_at[pc][bank] = precharge_at;
-          open[pc][bank] = 1'b0;
-        end
+        last_rd[pc][bank] = slot;
       end else begin
         after(slot, pc_last_rd[pc], timing.trtw, text, "RD to WR (tRTW)");
         pc_last_wr[pc] = slot;
         any_last_wr = slot;
         last_wr_row[pc][bank] = open_row[pc][bank];
         write_commands++;
-        if (cmd.cmd == COL_WR) last_wr[pc][bank] = slot;
-        else begin
-          precharge_at = slot + timing.wl + 2 + timing.twr;
-          if (last_act[pc][bank] + timing.tras > precharge_at)
-            precharge_at = last_act[pc][bank] + timing.tras;
-          closed_at[pc][bank] = precharge_at;
-          open[pc][bank] = 1'b0;
-        end
+        last_wr[pc][bank] = slot;
+      end
+
+      // auto-precharge in the first slot an explicit PRE would have been legal
+      if (cmd.cmd inside {COL_RDA, COL_WRA}) begin
+        precharge_at = last_act[pc][bank] + timing.tras;
+        if (last_rd[pc][bank] + timing.trtp > precharge_at)
+          precharge_at = last_rd[pc][bank] + timing.trtp;
+        if (last_wr[pc][bank] + timing.wl + 2 + timing.twr > precharge_at)
+          precharge_at = last_wr[pc][bank] + timing.wl + 2 + timing.twr;
+        closed_at[pc][bank] = precharge_at;
+        open[pc][bank] = 1'b0;
       end
       pc_last_col[pc] = slot;
     endfunction
@@ -459,13 +456,22 @@ package tb_rules_pkg;
       return base;
     endfunction
 
+    // power-down and self-refresh wait until neither debt is positive; an increment of the
+    // last cycle may not have reached the controller yet
+    function void refresh_paid_up(longint slot, string text);
+      if (!refresh_running) return;
+      for (int pc = 0; pc < NUM_PC; pc++)
+      rule(debt[pc] <= 0 || (debt[pc] == 1 && interval_count[pc] <= 2), slot, text, $sformatf(
+           "entry with refresh debt %0d on PC%0d", debt[pc], pc));
+    endfunction
+
     function void refresh_paid(int pc, longint slot, string text);
       refresh_commands[pc]++;
-      rule(refresh_running, slot, text, "refresh while refresh is disabled or before init done");
+      rule(refresh_running, slot, text, "refresh before init done");
+      rule(refresh_stop_slot < 0 || slot < refresh_stop_slot, slot, text,
+           "refresh two cycles after REF_EN was cleared");
       debt[pc]--;
       over_limit[pc] = 1'b0;
-      if (debt[pc] < min_debt_seen[pc]) min_debt_seen[pc] = debt[pc];
-      debt_checks++;
       // the controller's debt may already hold an increment that this model makes in the next cycle
       if (debt[pc] < -refresh_pull_in && !(interval_count[pc] + 2 >= interval_slots(temp_prev)))
         rule(1'b0, slot, text, $sformatf(
@@ -492,7 +498,6 @@ package tb_rules_pkg;
           if (debt[pc] > max_debt_seen[pc]) max_debt_seen[pc] = debt[pc];
           // a refresh in the next cycle may already have been counted by the controller
           if (debt[pc] > refresh_postpone) over_limit[pc] = 1'b1;
-          debt_checks++;
         end
       end
       temp_prev = temp;

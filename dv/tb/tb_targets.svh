@@ -222,6 +222,8 @@ task run_test(string name);
     "test_ordering_mixed_ids": test_ordering_mixed_ids();
     "test_errors": test_errors();
     "test_random": test_random();
+    "test_random_ecc": test_random_ecc();
+    "test_refresh_enable": test_refresh_enable();
     "test_ecc_errors": test_ecc_errors();
     "test_power_states": test_power_states();
     "test_parity_reports": test_parity_reports();

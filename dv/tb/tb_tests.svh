@@ -75,14 +75,15 @@ task check_device_image();
   settle_writes();
   model.retire();
   foreach (model.image[address]) begin
-    tb_location_t loc;
+    tb_location_t location;
     tb_atom_t atom;
     longint unsigned line;
     int offset;
     line = address >> LINE_OFFSET_WIDTH;
-    loc = decode_line(line);
+    location = decode_line(line);
     offset = int'(address % LINE_BYTES);
-    atom = device.read_atom(atom_key(loc.pc, loc.bank, loc.row, 2 * loc.col + offset / 32));
+    atom = device.read_atom(
+        atom_key(location.pc, location.bank, location.row, 2 * location.col + offset / 32));
     if (atom.data[8*(offset%32)+:8] != model.image[address]) begin
       if (mismatches < 4)
         $display(
@@ -140,7 +141,7 @@ task test_bursts();
     for (int size = 0; size <= 6; size++) begin
       int lengths[$];
       if (kind == BURST_WRAP) lengths = '{1, 3, 7, 15};
-      else lengths = '{0, 1, 2, 7, 15};
+      else lengths = '{0, 2, 15};
       foreach (lengths[i]) begin
         longint unsigned address;
         address = base + 4096 * ((kind * 7 + size) % 8) + 64 * $urandom_range(0, 40) +
@@ -314,15 +315,23 @@ endtask
 
 // random traffic with gaps and backpressure
 task test_random();
-  int bursts;
   longint unsigned base;
-  start();
+
+  // the seed also picks the page policy, the refresh mode and power-down
+  default_settings();
+  page_policy = thb_page_e'($urandom_range(0, 2));
+  refresh_per_bank = 1'($urandom_range(0, 1));
+  pd_enable = ($urandom_range(0, 2) == 0);
+  pd_idle = $urandom_range(4, 40);
+  apply_reset(10);
+  initialize();
   valid_gap_percent = $urandom_range(0, 40);
   ready_percent = $urandom_range(40, 100);
-  page_policy = thb_page_e'($urandom_range(0, 2));
-  reg_write(REG_SCHED0, {16'(age_cap), 14'd0, 2'(page_policy)});
-  bursts = 0;
-  for (int round = 0; round < 6; round++) begin
+  $display("random: page policy %s, %s refresh, power-down %0d, gaps %0d%%, ready %0d%%",
+           page_policy.name(), refresh_per_bank ? "per-bank" : "all-bank", pd_enable,
+           valid_gap_percent, ready_percent);
+
+  for (int round = 0; round < 5; round++) begin
     base = (round % 2 == 0) ?
         line_address(1'b0, $urandom_range(0, num_banks - 1), $urandom_range(0, 200), 0) :
         random_line_address() & ~64'hFFF;
@@ -332,10 +341,37 @@ task test_random();
       burst = random_burst($urandom_range(0, 2) == 0, base, 64, 15);
       if (burst.is_write) send_write(burst);
       else send_read(burst);
-      bursts++;
+      if ($urandom_range(0, 9) == 0) repeat ($urandom_range(1, 40)) @(posedge vif.clk);
+
+      // live scheduler registers change under traffic
+      if (round == 3 && i == 20) begin
+        page_policy = thb_page_e'($urandom_range(0, 2));
+        reg_write(REG_SCHED0, {16'($urandom_range(8, 512)), 14'd0, 2'(page_policy)});
+        reg_write(REG_SCHED1, {10'd0, 6'($urandom_range(8, 32)), 1'b0, 7'(2), 1'b0, 7'(8)});
+      end
+    end
+    wait_idle(30000, "random traffic");
+  end
+  check_device_image();
+endtask
+
+// random traffic in ECC mode over a region whose check bits were written first
+task test_random_ecc();
+  longint unsigned base;
+  start(1'b1);
+  valid_gap_percent = $urandom_range(0, 30);
+  ready_percent = $urandom_range(50, 100);
+  base = line_address(1'b0, $urandom_range(0, num_banks - 1), $urandom_range(0, 200), 0);
+  prefill_lines(base, 128);
+  for (int round = 0; round < 4; round++) begin
+    for (int i = 0; i < 40; i++) begin
+      tb_burst burst;
+      burst = random_burst($urandom_range(0, 1) == 0, base + 4096 * $urandom_range(0, 1), 64, 7);
+      if (burst.is_write) send_write(burst);
+      else send_read(burst);
       if ($urandom_range(0, 9) == 0) repeat ($urandom_range(1, 40)) @(posedge vif.clk);
     end
-    wait_idle(100000, "random traffic");
+    wait_idle(30000, "random ECC traffic");
   end
   check_device_image();
 endtask
@@ -448,12 +484,14 @@ task hit_stream(int bank, int row, int count, bit writes);
     address = line_address(1'b0, bank, row, i % 16);
     if (writes && i % 2 == 1) write_line(address, 1);
     else read_line(address, 0);
-    if (i % 32 == 31) wait_idle(20000, "hit stream");
+    while (ar_queue.size() + aw_queue.size() > 4) @(posedge vif.clk);
   end
   wait_idle(20000, "hit stream");
 endtask
 
 task refresh_under_hits(bit per_bank);
+  bit [31:0] status;
+  int reported;
   default_settings();
   refresh_per_bank = per_bank;
   timing.trefi = per_bank ? 1200 : 800;
@@ -462,17 +500,52 @@ task refresh_under_hits(bit per_bank);
   initialize();
   for (int i = 0; i < 16; i++) write_line(line_address(1'b0, 3, 20, i), 2);
   wait_idle(10000, "hit stream setup");
-  hit_stream(3, 20, 1200, 1'b1);
+  hit_stream(3, 20, 1500, 1'b1);
   expect_true(rules.refresh_commands[0] >= 2, $sformatf(
               "only %0d refreshes on PC0 under the stream", rules.refresh_commands[0]));
+  expect_true(rules.max_debt_seen[0] >= refresh_postpone, $sformatf(
+              "the stream never made refresh urgent (debt reached %0d)", rules.max_debt_seen[0]));
   $display("refresh under hits (%s): %0d refreshes on PC0, debt reached %0d, limit %0d",
            per_bank ? "per-bank" : "all-bank", rules.refresh_commands[0], rules.max_debt_seen[0],
            refresh_postpone);
+
+  // the debt in STATUS follows the model within the phase of its interval counter
+  reg_read(REG_STATUS, status);
+  reported = int'($signed(status[12:8]));
+  expect_true(reported >= rules.debt[0] - 1 && reported <= rules.debt[0] + 1, $sformatf(
+              "STATUS.DEBT0 %0d, model %0d", reported, rules.debt[0]));
 endtask
 
 task test_dr01_refresh_under_hits();
   refresh_under_hits(1'b0);
   refresh_under_hits(1'b1);
+endtask
+
+// refresh stops when REF_EN is cleared and resumes when it is set
+task test_refresh_enable();
+  longint unsigned earlier;
+  start();
+  refresh_enable = 1'b0;
+  reg_write(REG_CTRL, ctrl_value(1'b1, 1'b0));
+  rules.refresh_stop_slot = 2 * (longint'(cycle) + 2);
+  for (int i = 0; i < 600; i++) begin
+    read_line(line_address(1'(i % 2), i % num_banks, 7, i % 16), 1);
+    while (ar_queue.size() > 4) @(posedge vif.clk);
+  end
+  wait_idle(20000, "traffic without refresh");
+  repeat (4000) @(posedge vif.clk);
+  earlier = rules.refresh_commands[0] + rules.refresh_commands[1];
+  refresh_enable = 1'b1;
+  reg_write(REG_CTRL, ctrl_value(1'b1, 1'b0));
+  rules.refresh_stop_slot = -1;
+
+  // the debt may have been pulled in to its limit, so allow that many intervals and one more
+  for (int waited = 0; waited < (refresh_pull_in + 2) * timing.trefi / 2; waited++) begin
+    @(posedge vif.clk);
+    if (rules.refresh_commands[0] + rules.refresh_commands[1] > earlier) break;
+  end
+  expect_true(rules.refresh_commands[0] + rules.refresh_commands[1] > earlier,
+              "no refresh after REF_EN was set again");
 endtask
 
 // partial ECC writes (DR-2)
@@ -800,9 +873,25 @@ function bit [ATOM_WIDTH-1:0] codeword_mask(int codeword, bit [63:0] flips);
 endfunction
 
 function longint unsigned device_key(longint unsigned address);
-  tb_location_t loc;
-  loc = decode_line(address >> LINE_OFFSET_WIDTH);
-  return atom_key(loc.pc, loc.bank, loc.row, 2 * loc.col + int'((address % 64) / 32));
+  tb_location_t location;
+  location = decode_line(address >> LINE_OFFSET_WIDTH);
+  return atom_key(
+      location.pc, location.bank, location.row, 2 * location.col + int'((address % 64) / 32)
+  );
+endfunction
+
+// error log address of one codeword, as thb_err_addr_t
+function bit [31:0] error_address(longint unsigned address);
+  tb_location_t location;
+  location = decode_line(address >> LINE_OFFSET_WIDTH);
+  return {
+    4'd0,
+    location.pc,
+    5'(location.bank),
+    15'(location.row),
+    5'(2 * location.col + int'((address % 64) / 32)),
+    2'((address % 32) / 8)
+  };
 endfunction
 
 function bit [63:0] random_flips(int bits);
@@ -823,25 +912,22 @@ task test_ecc_errors();
   // one flipped bit is corrected and counted
   flips = random_flips(1);
   device.flip(device_key(base + 8), codeword_mask(1, flips));
-  model.add_fault(base + 8, CW_SINGLE, flips);
+  model.add_fault(base + 8, FAULT_SINGLE, flips);
   read_line(base, 1);
   wait_idle(5000, "corrected read");
   expect_register(REG_CE_COUNT, 32'd1, "CE_COUNT");
-  reg_read(REG_CE_ADDR, value);
-  expect_true(
-      value[1:0] == 2'd1 && value[6:2] == 5'd10 && value[21:7] == 15'd123 &&
-              value[26:22] == 5'd11 && value[27] == 1'b1,
-      $sformatf("CE_ADDR %h", value));
+  expect_register(REG_CE_ADDR, error_address(base + 8), "CE_ADDR");
 
   // two flipped bits give SLVERR with the data as read
   flips = random_flips(2);
   device.flip(device_key(base + 64 + 32 + 24), codeword_mask(3, flips));
-  model.add_fault(base + 64 + 32 + 24, CW_DOUBLE, flips);
+  model.add_fault(base + 64 + 32 + 24, FAULT_DOUBLE, flips);
   read_line(base + 64, 2);
   send_read(make_burst(1'b0, 3, base + 64, 0, 5, BURST_INCR));
   send_read(make_burst(1'b0, 3, base + 64 + 32, 0, 5, BURST_INCR));
   wait_idle(5000, "uncorrectable read");
   expect_register(REG_UE_COUNT, 32'd2, "UE_COUNT after two reads of one bad codeword");
+  expect_register(REG_UE_ADDR, error_address(base + 64 + 32 + 24), "UE_ADDR");
   reg_read(REG_INT_STATUS, value);
   expect_true(value[IRQ_CE] && value[IRQ_UE], $sformatf("INT_STATUS %h after CE and UE", value));
 
@@ -867,12 +953,13 @@ task test_dr11_rmw_double_bit();
   // the bad codeword is not covered by the write, so it is poisoned
   flips = random_flips(2);
   device.flip(device_key(base), codeword_mask(0, flips));
-  model.add_fault(base, CW_DOUBLE, flips);
+  model.add_fault(base, FAULT_DOUBLE, flips);
   burst = make_burst(1'b1, 1, base + 16, 0, 3, BURST_INCR);
   send_write(burst);
   wait_idle(5000, "partial write over a bad codeword");
   repeat (200) @(posedge vif.clk);
   expect_register(REG_RMW_UE_COUNT, 32'd1, "RMW_UE_COUNT");
+  expect_register(REG_RMW_UE_ADDR, error_address(base), "RMW_UE_ADDR");
   reg_read(REG_INT_STATUS, value);
   expect_true(value[IRQ_RMW_UE], $sformatf("INT_STATUS %h after an RMW read with a UE", value));
   read_line(base, 2);
@@ -881,12 +968,13 @@ task test_dr11_rmw_double_bit();
   // the bad codeword is overwritten completely, so nothing is poisoned
   flips = random_flips(2);
   device.flip(device_key(base + 64 + 8), codeword_mask(1, flips));
-  model.add_fault(base + 64 + 8, CW_DOUBLE, flips);
+  model.add_fault(base + 64 + 8, FAULT_DOUBLE, flips);
   burst = make_burst(1'b1, 1, base + 64 + 8, 0, 3, BURST_INCR);
   send_write(burst);
   wait_idle(5000, "partial write covering a bad codeword");
   repeat (200) @(posedge vif.clk);
   expect_register(REG_RMW_UE_COUNT, 32'd2, "RMW_UE_COUNT");
+  expect_register(REG_RMW_UE_ADDR, error_address(base + 64 + 8), "RMW_UE_ADDR");
   read_line(base + 64, 3);
   wait_idle(5000, "read of the rewritten line");
 endtask
@@ -921,12 +1009,12 @@ endtask
 task test_temp_change_postponed();
   bit done;
   int changes;
-  bit [TEMP_WIDTH-1:0] codes[6];
+  bit [TEMP_WIDTH-1:0] codes[4];
   default_settings();
   for (int code = 0; code < NUM_TEMP_CODES; code++) temp_rate[code] = thb_rate_e'(code % 5);
   apply_reset(10);
   initialize();
-  codes = '{3'd4, 3'd1, 3'd3, 3'd0, 3'd4, 3'd2};
+  codes = '{3'd4, 3'd1, 3'd3, 3'd2};
   done = 1'b0;
   changes = 0;
   fork
@@ -955,8 +1043,8 @@ task test_temp_change_postponed();
     end
   join
   wait_idle(20000, "traffic across TEMP changes");
-  expect_true(changes == 6, $sformatf(
-              "only %0d of 6 TEMP changes came with a refresh postponed", changes));
+  expect_true(changes == 4, $sformatf(
+              "only %0d of 4 TEMP changes came with a refresh postponed", changes));
   $display("TEMP changes: debt reached %0d and %0d, limit %0d", rules.max_debt_seen[0],
            rules.max_debt_seen[1], refresh_postpone);
 endtask

@@ -203,7 +203,7 @@ module thb_ecc_tb;
     end
   endtask
 
-  // one cycle: check the previous outputs, drive the next jobs
+  // one cycle, checking the previous outputs and driving the next jobs
   task automatic step();
     logic any_ce;
     logic any_ue;
@@ -579,7 +579,7 @@ module thb_ecc_tb;
              first_kind,
              first_pc
              ));
-      // the specification does not fix whether the release cycle counts as 0 or 1
+      // the stamp may count the release cycle as 0 or 1, so both are accepted
       if (log.par_first_stamp !== STAMP_WIDTH'(first_cycle) &&
           log.par_first_stamp !== STAMP_WIDTH'(first_cycle + 1))
         fail($sformatf(
@@ -610,8 +610,8 @@ module thb_ecc_tb;
     end
   endtask
 
-  // reset at any point of a cycle, with error traffic offered throughout;
-  // released just after a rising edge so that the caller's next atom goes in the first cycle
+  // reset at any point of a cycle, with error traffic offered throughout. The release comes just
+  // after a rising edge, so the caller's next atom goes in the first cycle.
   task automatic reset_dut(input logic ecc_enable);
     case ($urandom_range(
         3

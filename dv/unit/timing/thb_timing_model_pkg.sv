@@ -6,6 +6,7 @@ package thb_timing_model_pkg;
   );
     localparam longint NEVER = -64'sd1_000_000;
     localparam int unsigned WINDOW = 4;
+    localparam longint SETTLE_SLOTS = 4;
 
     longint rl, wl, trcd, trp, tras, trc, trrd, tfaw, tccd, twtr, trtw, twr, trtp;
     longint trrefd, txp, tcke, tmrd, trfc, trfcsb, txs;
@@ -31,6 +32,7 @@ package thb_timing_model_pkg;
     longint sre_at;
     longint srx_at;
     longint mrs_at;
+    longint settle_at;
     thb_power_e power;
 
     function void load(input thb_timing_t t);
@@ -81,6 +83,7 @@ package thb_timing_model_pkg;
       sre_at = NEVER;
       srx_at = NEVER;
       mrs_at = NEVER;
+      settle_at = SETTLE_SLOTS;
       power = PWR_ACTIVE;
     endfunction
 
@@ -125,12 +128,13 @@ package thb_timing_model_pkg;
       sre_at = other.sre_at;
       srx_at = other.srx_at;
       mrs_at = other.mrs_at;
+      settle_at = other.settle_at;
       power = other.power;
     endfunction
 
-    // rules that hold for every command
+    // rules for every command, including the two cycles after reset in which the engine refuses all
     function bit channel_ok(input longint t);
-      return t >= mrs_at + tmrd && t >= pdx_at + txp && t >= srx_at + txs;
+      return t >= settle_at && t >= mrs_at + tmrd && t >= pdx_at + txp && t >= srx_at + txs;
     endfunction
 
     // REF blocks every command that names its pseudo-channel
@@ -268,6 +272,13 @@ package thb_timing_model_pkg;
       endcase
     endfunction
 
+    // implied precharge of RDA and WRA. A RD or WR of an earlier activation is older than that
+    // activation's own PRE, so the last RD and WR of the bank can stand in for those since the ACT.
+    function longint latest(input longint a, input longint b, input longint c);
+      longint value = a > b ? a : b;
+      return value > c ? value : c;
+    endfunction
+
     function void apply_col(input thb_col_cmd_e cmd, input int p, input int b, input longint t);
       case (cmd)
         COL_RD, COL_RDA: begin
@@ -278,7 +289,7 @@ package thb_timing_model_pkg;
             rd_at[p][b] = t;
           end else begin
             is_open[p][b] = 1'b0;
-            pre_at[p][b]  = t + trtp > act_at[p][b] + tras ? t + trtp : act_at[p][b] + tras;
+            pre_at[p][b]  = latest(act_at[p][b] + tras, t + trtp, wr_at[p][b] + wl + 2 + twr);
           end
         end
         COL_WR, COL_WRA: begin
@@ -289,7 +300,7 @@ package thb_timing_model_pkg;
             wr_at[p][b] = t;
           end else begin
             is_open[p][b] = 1'b0;
-            pre_at[p][b]  = t + wl + 2 + twr > act_at[p][b] + tras ? t + wl + 2 + twr : act_at[p][b] + tras;
+            pre_at[p][b]  = latest(act_at[p][b] + tras, rd_at[p][b] + trtp, t + wl + 2 + twr);
           end
         end
         COL_MRS: mrs_at = t;
@@ -315,6 +326,19 @@ package thb_timing_model_pkg;
       if (pdx_at + txp > ready) ready = pdx_at + txp;
       if (srx_at + txs > ready) ready = srx_at + txs;
       return ready;
+    endfunction
+
+    // the limits behind soon_ready, in slots from t
+    function string soon_reasons(input int p, input int b, input longint t);
+      return $sformatf(
+          "act+tRC %0d, pre+tRP %0d, refsb+tRFCSB %0d, ref+tRFC %0d, pdx+tXP %0d, srx+tXS %0d",
+          act_at[p][b] + trc - t,
+          pre_at[p][b] + trp - t,
+          refsb_at[p][b] + trfcsb - t,
+          ref_at[p] + trfc - t,
+          pdx_at + txp - t,
+          srx_at + txs - t
+      );
     endfunction
 
     function bit act_soon(input int p, input int b, input longint cycle);

@@ -118,7 +118,7 @@ module thb_timing_tb #(
     if (errors[kind] <= REPORT_LIMIT) $error("cycle %0d (%s): %s", cycle, phase, what);
   endfunction
 
-  // permissive: the engine allows what a rule forbids; conservative: it refuses a legal command
+  // a permissive engine allows what a rule forbids, a conservative one refuses a legal command
   function automatic string direction(input logic seen);
     if ($isunknown(seen)) return "unknown";
     return seen ? "permissive" : "conservative";
@@ -223,7 +223,7 @@ module thb_timing_tb #(
                "bank_row[%0d][%0d] %h, expected %h", p, b, bank_row[p][b], model.open_row[p][b]), "bank_row");
         if (act_soon[p][b] !== model.act_soon(p, b, cycle))
           fail(ERR_SOON, $sformatf(
-               "act_soon[%0d][%0d] %b, expected %b (bank ready at slot %0d, now %0d)",
+               "act_soon[%0d][%0d] %b, expected %b (bank ready at slot %0d, now %0d: %s)",
                p,
                b,
                act_soon[p][b],
@@ -233,7 +233,10 @@ module thb_timing_tb #(
                model.soon_ready(
                    p, b
                ),
-               2 * cycle
+               2 * cycle,
+               model.soon_reasons(
+                   p, b, 2 * cycle
+               )
                ), $sformatf(
                "act_soon %b where %b, bank ready %0d slots ahead",
                act_soon[p][b],
@@ -705,8 +708,8 @@ module thb_timing_tb #(
     endcase
   endtask
 
-  // reset at any point of a cycle, usually with traffic under way, and a new register set;
-  // issue slots carry commands throughout the reset, which the engine must ignore
+  // reset at any point of a cycle, usually with traffic under way, and load a new register set.
+  // The issue slots carry commands throughout the reset, and the engine must ignore them.
   task automatic restart(input string name, input thb_timing_t timing);
     phase = name;
     if (trace) $display("%0t restart: %s", $time, name);
@@ -756,8 +759,8 @@ module thb_timing_tb #(
     clear_candidates();
   endtask
 
-  // directed boundaries: each rule is a short script of offers and issues, run by one
-  // interpreter so that the simulators see few call sites of the timed tasks
+  // directed boundaries. Each rule is a short script of offers and issues, run by one interpreter,
+  // because Verilator inlines every call site of a task that waits on the clock.
   typedef enum int {
     OP_RESTART,
     OP_OFFER,
@@ -905,8 +908,9 @@ module thb_timing_tb #(
       // offer alone, issue nothing, and compare the first legal slot with the rule
       if (entry.op == OP_EXPECT) begin
         longint first = -1;
-        longint origin = issue_slot[entry.ref_a];
-        longint expected = issue_slot[entry.ref_a] + entry.offset_a;
+        // issue -1 stands for slot 0 of the first cycle after reset
+        longint origin = entry.ref_a >= 0 ? issue_slot[entry.ref_a] : 0;
+        longint expected = origin + entry.offset_a;
         int waited = 0;
         if (entry.ref_b >= 0) expected = later(expected, issue_slot[entry.ref_b] + entry.offset_b);
         // a rule that expired before the first slot still open to observation
@@ -1070,6 +1074,31 @@ module thb_timing_tb #(
         add_row(OP_EXPECT, ROW_PRE, 1, 7);
         expect_at("wr to pre", 1, 2 * v + 2);
       end
+      "rda_twr": begin
+        t = with_value("twr", v);
+        t.trp = 3;
+        add_restart(name, t);
+        add_row(OP_ISSUE, ROW_ACT, 0, 6, 0);
+        add_col(OP_ISSUE, COL_WR, 0, 6, 1);
+        add_col(OP_ISSUE, COL_RDA, 0, 6, s);
+        add_row(OP_EXPECT, ROW_ACT, 0, 6);
+        expect_at("write recovery before the implied precharge", 1, 4 + v + 3, 2, 2 + 3);
+      end
+      "wra_trtp": begin
+        t = with_value("trtp", v);
+        t.trp = 3;
+        add_restart(name, t);
+        add_row(OP_ISSUE, ROW_ACT, 1, 6, 0);
+        add_col(OP_ISSUE, COL_RD, 1, 6, 1);
+        add_col(OP_ISSUE, COL_WRA, 1, 6, s);
+        add_row(OP_EXPECT, ROW_ACT, 1, 6);
+        expect_at("read to precharge before the implied precharge", 1, v + 3, 2, 4 + 2 + 3);
+      end
+      "reset": begin
+        add_restart(name, with_value("trcd", v));
+        add_row(OP_EXPECT, ROW_ACT, s, 3);
+        expect_at("first command after reset", -1, 4);
+      end
       "trtp": begin
         add_restart(name, with_value("trtp", v));
         add_row(OP_ISSUE, ROW_ACT, 0, 7, 0);
@@ -1187,6 +1216,9 @@ module thb_timing_tb #(
         "wra_twr",
         "wra_tras",
         "wl_twr",
+        "rda_twr",
+        "wra_trtp",
+        "reset",
         "tcke_pd",
         "tcke_sr",
         "txp",
