@@ -416,15 +416,19 @@ the next interval ends, so the debt always stays within
 pseudo-channel is refreshed once in each round of NUM_BANKS REFSB commands
 before any bank is refreshed again. The order within a round is free.
 
-The time from urgency to the refresh is at most
+An urgent pseudo-channel's close and refresh go ahead of any refresh work of
+the other pseudo-channel that is not urgent, and two urgent pseudo-channels
+take turns. The time from urgency to the refresh is at most
 
-U = max(tRAS, tCCD + max(tRTP, WL + 2 + tWR)) + tRP + F + 8
+U = max(tRAS, tCCD + max(tRTP, WL + 2 + tWR)) + tRP + F + tCCD + 17
 
-slots, where F is tRFC in all-bank mode and tRREFD in per-bank mode, and the 8
-slots cover the controller's pipeline. Software must keep U below the shortest
+slots, where F is tRFC in all-bank mode and tRREFD in per-bank mode. The last
+two terms are the controller's own delay. They cover the wait of tCCD plus two
+cycles after the banks are blocked, the maintenance candidate register and the
+turns of two urgent pseudo-channels. Software must keep U below the shortest
 interval that the TEMP table can select. With the reference timing set in
-all-bank mode U is 346 slots against a shortest interval of 828 at the rate of
-4. In per-bank mode with 16 banks U is 55 slots, which allows rates up to 2
+all-bank mode U is 357 slots against a shortest interval of 828 at the rate of
+4. In per-bank mode with 16 banks U is 66 slots, which allows rates up to 2
 (shortest interval 103) but not 4 (51).
 
 Power-down and self-refresh
@@ -1012,8 +1016,9 @@ The design must follow these rules, which the models showed to be needed:
   empty-queue bypass. Otherwise a read into an empty read queue issues ahead of
   older writes to its line that wait in the write queue.
 * An entry inserted in the cycle in which its predecessor issues its last
-  column command does not wait for it. Otherwise it waits for a wake-up that
-  has already happened and keeps a pointer to a freed entry.
+  column command is released by that issue, one cycle later, together with the
+  predecessor's other successors. Otherwise it waits for a wake-up that has
+  already happened and keeps a pointer to a freed entry.
 * A read and a write of one line that enter in the same cycle are compared
   with each other, and the write waits for the read. Otherwise the write can be
   bypassed into the candidate register and issue first.

@@ -45,10 +45,9 @@ module thb_refresh
   logic                                                  clear;
   logic                                                  all_idle;
 
-  logic         [       NUM_REQ-1:0]                     req_valid;
-  thb_row_cmd_e [       NUM_REQ-1:0]                     req_cmd;
-  logic         [       NUM_REQ-1:0]                     req_pc;
-  logic         [       NUM_REQ-1:0][MAX_BANK_WIDTH-1:0] req_bank;
+  logic                                                  power_valid;
+  thb_row_cmd_e                                          power_cmd;
+  logic                                                  power_pc;
   logic         [       NUM_REQ-1:0]                     locked;
   logic         [       NUM_REQ-1:0]                     issued;
   logic         [     REQ_WIDTH-1:0]                     owner;
@@ -58,6 +57,13 @@ module thb_refresh
   logic                                                  next_pc;
   logic         [MAX_BANK_WIDTH-1:0]                     next_bank;
   logic         [       NUM_REQ-1:0]                     offer;
+  logic                                                  switch_unit;
+  logic                                                  drop_unit;
+  logic                                                  urgent_waiting;
+  logic         [        NUM_PC-1:0]                     continuing;
+  logic         [        NUM_PC-1:0]                     unit_next;
+  thb_row_cmd_e [        NUM_PC-1:0]                     unit_next_cmd;
+  logic         [        NUM_PC-1:0][MAX_BANK_WIDTH-1:0] unit_next_bank;
   logic         [        NUM_PC-1:0]                     unit_request;
   logic         [        NUM_PC-1:0]                     urgent_request;
   logic         [        NUM_PC-1:0]                     unit_choice;
@@ -82,6 +88,7 @@ module thb_refresh
   logic         [        NUM_PC-1:0]                     debt_ok;
   logic         [        NUM_PC-1:0]                     ref_offered;
   logic                                                  cand_waiting;
+  logic                                                  urgent_passed;
   logic signed  [    DEBT_WIDTH-1:0]                     limit_prev;
   logic         [        NUM_PC-1:0][            NB-1:0] block_prev;
   logic         [        NUM_PC-1:0][            NB-1:0] held_prev;
@@ -167,9 +174,9 @@ module thb_refresh
         .tccd       (rcfg.timing.tccd),
         .bank_open  (bank_open[pc]),
         .sched_idle (sched_idle[pc]),
-        .req_valid  (req_valid[REQ_PC0+pc]),
-        .req_cmd    (req_cmd[REQ_PC0+pc]),
-        .req_bank   (req_bank[REQ_PC0+pc]),
+        .next_valid (unit_next[pc]),
+        .next_cmd   (unit_next_cmd[pc]),
+        .next_bank  (unit_next_bank[pc]),
         .issued     (issued[REQ_PC0+pc]),
         .block      (unit_block[pc]),
         .busy       (unit_busy[pc]),
@@ -178,48 +185,63 @@ module thb_refresh
         .urgent     (unit_urgent[pc]),
         .debt       (unit_debt[pc])
     );
-
-    assign req_pc[REQ_PC0+pc] = 1'(pc);
   end
 
   // power states and shutdown
+  assign urgent_waiting = run && (unit_urgent & ~unit_busy) != '0;
+
   thb_refresh_power u_power (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_done    (init_done),
-      .cfg          (rcfg.power),
-      .shutdown     (shutdown),
-      .all_idle     (all_idle),
-      .units_busy   (|unit_busy),
-      .units_want   (|unit_want),
-      .any_due      (|unit_due),
-      .req_valid    (req_valid[REQ_POWER]),
-      .req_cmd      (req_cmd[REQ_POWER]),
-      .req_pc       (req_pc[REQ_POWER]),
-      .locked       (locked[REQ_POWER]),
-      .issued       (issued[REQ_POWER]),
-      .block_all    (block_all),
-      .allow_units  (allow_units),
-      .flush        (flush),
-      .clear_units  (clear_units),
-      .freeze_units (freeze_units),
-      .power        (power),
-      .shutdown_done(shutdown_done)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .cfg           (rcfg.power),
+      .shutdown      (shutdown),
+      .all_idle      (all_idle),
+      .units_busy    (|unit_busy),
+      .units_want    (|unit_want),
+      .urgent_waiting(urgent_waiting),
+      .any_due       (|unit_due),
+      .req_valid     (power_valid),
+      .req_cmd       (power_cmd),
+      .req_pc        (power_pc),
+      .locked        (locked[REQ_POWER]),
+      .issued        (issued[REQ_POWER]),
+      .block_all     (block_all),
+      .allow_units   (allow_units),
+      .flush         (flush),
+      .clear_units   (clear_units),
+      .freeze_units  (freeze_units),
+      .power         (power),
+      .shutdown_done (shutdown_done)
   );
 
-  assign req_bank[REQ_POWER] = '0;
+  // Arbitration, power first, then urgent units, then the other units. A waiting unit command gives
+  // the candidate up to an urgent command of the other unit, so two urgent units take turns and
+  // neither waits out the other's tRFC. Without an urgent unit, a unit whose PRE issues keeps the
+  // candidate for its refresh.
+  assign switch_unit = maint_cand.valid && !maint_issue && owner != REQ_WIDTH'(REQ_POWER) &&
+      urgent_request[!maint_cand.pc];
+  assign drop_unit = maint_cand.valid && !maint_issue && owner != REQ_WIDTH'(REQ_POWER) && !run;
+  assign load = !maint_cand.valid || maint_issue || switch_unit || drop_unit;
+  assign offer[REQ_POWER] = power_valid && !(maint_issue && owner == REQ_WIDTH'(REQ_POWER));
 
-  // Arbitration, power first, then urgent units, then the units in turn. The owner of a command
-  // that issues this cycle is left out, because its request still shows that command.
-  assign load = !maint_cand.valid || maint_issue;
-
-  for (genvar index = 0; index < NUM_REQ; index++) begin : g_offer
-    assign offer[index] = req_valid[index] && !(maint_issue && owner == REQ_WIDTH'(index));
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_offer
+    assign offer[REQ_PC0+pc] = unit_next[pc];
+    assign continuing[pc] = maint_issue && owner == REQ_WIDTH'(REQ_PC0 + pc) && unit_next[pc];
   end
 
-  assign unit_request = offer[REQ_PC0+:NUM_PC];
+  assign unit_request   = offer[REQ_PC0+:NUM_PC];
   assign urgent_request = unit_request & unit_urgent;
-  assign unit_choice = (urgent_request != '0) ? urgent_request : unit_request;
+
+  always_comb begin
+    if (urgent_request != '0) begin
+      unit_choice = urgent_request;
+    end else if (continuing != '0) begin
+      unit_choice = continuing;
+    end else begin
+      unit_choice = unit_request;
+    end
+  end
 
   always_comb begin
     pick_valid = 1'b1;
@@ -239,11 +261,15 @@ module thb_refresh
     next_cmd  = ROW_NOP;
     next_pc   = 1'b0;
     next_bank = '0;
-    for (int index = 0; index < NUM_REQ; index++) begin
-      if (pick == REQ_WIDTH'(index)) begin
-        next_cmd  = req_cmd[index];
-        next_pc   = req_pc[index];
-        next_bank = req_bank[index];
+    if (pick == REQ_WIDTH'(REQ_POWER)) begin
+      next_cmd = power_cmd;
+      next_pc  = power_pc;
+    end
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (pick == REQ_WIDTH'(REQ_PC0 + pc)) begin
+        next_cmd  = unit_next_cmd[pc];
+        next_pc   = 1'(pc);
+        next_bank = unit_next_bank[pc];
       end
     end
   end
@@ -320,10 +346,18 @@ module thb_refresh
     assign opened_blocked[pc] = (bank_open[pc] & ~open_prev[pc] & held_prev[pc]) != '0;
   end
 
-  assign cand_waiting = maint_cand.valid && !maint_issue;
+  assign cand_waiting = maint_cand.valid && !maint_issue && !switch_unit && !drop_unit;
+  assign urgent_passed = maint_cand.valid && owner != REQ_WIDTH'(REQ_POWER) &&
+      !unit_urgent[maint_cand.pc] && urgent_request != '0;
 
+`ifndef SYNTHESIS
+  // the reset only disables these checks
+  // verilator lint_off SYNCASYNCNET
   candidate_stable :
   assert property (@(posedge clk) disable iff (!rst_n) cand_waiting |=> $stable(maint_cand));
+
+  urgent_first :
+  assert property (@(posedge clk) disable iff (!rst_n) urgent_passed |-> load);
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_check
     debt_never_past_limit :
@@ -341,5 +375,7 @@ module thb_refresh
 
   shutdown_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) stat.shutdown |=> stat.shutdown);
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

@@ -18,9 +18,9 @@ module thb_refresh_pc
     input  logic         [  TIMING_WIDTH-1:0] tccd,
     input  logic         [     NUM_BANKS-1:0] bank_open,
     input  logic                              sched_idle,
-    output logic                              req_valid,
-    output thb_row_cmd_e                      req_cmd,
-    output logic         [MAX_BANK_WIDTH-1:0] req_bank,
+    output logic                              next_valid,
+    output thb_row_cmd_e                      next_cmd,
+    output logic         [MAX_BANK_WIDTH-1:0] next_bank,
     input  logic                              issued,
     output logic         [     NUM_BANKS-1:0] block,
     output logic                              busy,
@@ -41,29 +41,32 @@ module thb_refresh_pc
     ST_REFRESH
   } state_e;
 
-  state_e                      state;
-  logic   [INTERVAL_WIDTH-1:0] count;
-  logic                        tick;
-  logic   [INTERVAL_WIDTH-1:0] count_next;
-  logic                        refreshed;
-  logic                        per_bank_q;
-  logic   [    BANK_WIDTH-1:0] target;
-  logic   [     NUM_BANKS-1:0] round_done;
-  logic   [     NUM_BANKS-1:0] pending_banks;
-  logic   [     NUM_BANKS-1:0] closed_pending;
-  logic   [    BANK_WIDTH-1:0] closed_pick;
-  logic   [    BANK_WIDTH-1:0] any_pick;
-  logic                        closed_found;
-  logic   [    BANK_WIDTH-1:0] start_target;
-  logic                        targets_closed;
-  logic                        pull_ok;
-  logic                        start;
-  logic   [  SETTLE_WIDTH-1:0] settle;
-  logic                        target_open;
-  logic                        request_waiting;
-  logic   [ REQUEST_WIDTH-1:0] request_prev;
-  logic                        raise;
-  logic                        lower;
+  state_e                            state;
+  logic         [INTERVAL_WIDTH-1:0] count;
+  logic                              tick;
+  logic         [INTERVAL_WIDTH-1:0] count_next;
+  logic                              refreshed;
+  logic                              per_bank_q;
+  logic         [    BANK_WIDTH-1:0] target;
+  logic         [     NUM_BANKS-1:0] round_done;
+  logic         [     NUM_BANKS-1:0] pending_banks;
+  logic         [     NUM_BANKS-1:0] closed_pending;
+  logic         [    BANK_WIDTH-1:0] closed_pick;
+  logic         [    BANK_WIDTH-1:0] any_pick;
+  logic                              closed_found;
+  logic         [    BANK_WIDTH-1:0] start_target;
+  logic                              targets_closed;
+  logic                              pull_ok;
+  logic                              start;
+  logic         [  SETTLE_WIDTH-1:0] settle;
+  logic                              target_open;
+  logic                              req_valid;
+  thb_row_cmd_e                      req_cmd;
+  logic         [MAX_BANK_WIDTH-1:0] req_bank;
+  logic                              request_waiting;
+  logic         [ REQUEST_WIDTH-1:0] request_prev;
+  logic                              raise;
+  logic                              lower;
 
   // interval timer
   assign count_next = count + INTERVAL_WIDTH'(NUM_SLOTS);
@@ -138,13 +141,18 @@ module thb_refresh_pc
   assign target_open = per_bank_q ? bank_open[target] : (bank_open != '0);
 
   // The close waits tCCD plus two cycles after the banks are blocked. A line whose first column
-  // command has already issued then has its second one out before a PRE can take the bank.
+  // command has already issued then has its second one out before a PRE can take the bank. A
+  // sequence is dropped when refresh stops, because no refresh may issue from the second cycle
+  // after REF_EN is cleared.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
       per_bank_q <= 1'b0;
       target <= '0;
       settle <= '0;
+      block <= '0;
+    end else if (state != ST_IDLE && !run) begin
+      state <= ST_IDLE;
       block <= '0;
     end else begin
       case (state)
@@ -200,7 +208,9 @@ module thb_refresh_pc
     req_valid = 1'b0;
     req_cmd   = ROW_NOP;
     req_bank  = '0;
-    if (state == ST_CLOSE) begin
+    if (!run) begin
+      req_valid = 1'b0;
+    end else if (state == ST_CLOSE) begin
       req_valid = 1'b1;
       req_cmd   = per_bank_q ? ROW_PRE : ROW_PREA;
       req_bank  = per_bank_q ? MAX_BANK_WIDTH'(target) : '0;
@@ -208,6 +218,18 @@ module thb_refresh_pc
       req_valid = 1'b1;
       req_cmd   = per_bank_q ? ROW_REFSB : ROW_REF;
       req_bank  = per_bank_q ? MAX_BANK_WIDTH'(target) : '0;
+    end
+  end
+
+  // The refresh that follows a PRE is shown in the cycle the PRE issues, so the arbiter can load it
+  // at once instead of leaving a gap that the other pseudo-channel could fill.
+  always_comb begin
+    next_valid = req_valid && !issued;
+    next_cmd   = req_cmd;
+    next_bank  = req_bank;
+    if (state == ST_CLOSE && issued) begin
+      next_valid = 1'b1;
+      next_cmd   = per_bank_q ? ROW_REFSB : ROW_REF;
     end
   end
 
@@ -225,6 +247,7 @@ module thb_refresh_pc
   assign raise = tick && !refreshed && !clear;
   assign lower = refreshed && !tick && !clear;
 
+`ifndef SYNTHESIS
   debt_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) raise |-> debt < limit);
 
@@ -237,5 +260,6 @@ module thb_refresh_pc
 
   block_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> block != '0);
+`endif
 
 endmodule

@@ -9,6 +9,7 @@ module thb_refresh_power
     input  logic         all_idle,
     input  logic         units_busy,
     input  logic         units_want,
+    input  logic         urgent_waiting,
     input  logic         any_due,
     output logic         req_valid,
     output thb_row_cmd_e req_cmd,
@@ -89,6 +90,7 @@ module thb_refresh_power
   assign sr_leave = !all_idle || (!shutdown && by_request && !cfg.sr_request);
 
   // power state machine
+  // An entry that would keep an urgent unit from starting is abandoned and tried again later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= PW_ACTIVE;
@@ -101,11 +103,11 @@ module thb_refresh_power
           if (shutdown) begin
             if (!init_done) begin
               state <= PW_DONE;
-            end else if (all_idle && !units_busy) begin
+            end else if (all_idle && !units_busy && !urgent_waiting) begin
               state <= PW_CLOSE_WAIT;
               to_self_ref <= 1'b0;
             end
-          end else if (sr_go) begin
+          end else if (sr_go && !urgent_waiting) begin
             state <= PW_CLOSE_WAIT;
             to_self_ref <= 1'b1;
             by_request <= !sr_idle_reached;
@@ -132,14 +134,14 @@ module thb_refresh_power
         end
         PW_CLOSE_WAIT: begin
           wait_count <= WAIT_WIDTH'(SETTLE_CYCLES);
-          if (to_self_ref && sr_abort) begin
+          if ((to_self_ref && sr_abort) || urgent_waiting) begin
             state <= PW_ACTIVE;
           end else if (!units_busy) begin
             state <= PW_CLOSE_SETTLE;
           end
         end
         PW_CLOSE_SETTLE: begin
-          if (to_self_ref && sr_abort) begin
+          if ((to_self_ref && sr_abort) || urgent_waiting) begin
             state <= PW_ACTIVE;
           end else if (wait_count != '0) begin
             wait_count <= wait_count - 1'b1;
@@ -150,14 +152,14 @@ module thb_refresh_power
         PW_PREA0: begin
           if (issued) begin
             state <= PW_PREA1;
-          end else if (to_self_ref && sr_abort && !locked) begin
+          end else if (((to_self_ref && sr_abort) || urgent_waiting) && !locked) begin
             state <= PW_ACTIVE;
           end
         end
         PW_PREA1: begin
           if (issued) begin
             state <= to_self_ref ? PW_FLUSH : PW_DONE;
-          end else if (to_self_ref && sr_abort && !locked) begin
+          end else if (((to_self_ref && sr_abort) || urgent_waiting) && !locked) begin
             state <= PW_ACTIVE;
           end
         end
@@ -242,6 +244,7 @@ module thb_refresh_power
   assign freeze_units = state == PW_DONE;
   assign shutdown_done = state == PW_DONE;
 
+`ifndef SYNTHESIS
   entry_without_refresh :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid && req_cmd inside {ROW_PDE, ROW_SRE} |-> !units_busy);
@@ -251,5 +254,6 @@ module thb_refresh_power
 
   no_command_when_done :
   assert property (@(posedge clk) disable iff (!rst_n) state == PW_DONE |-> !req_valid);
+`endif
 
 endmodule

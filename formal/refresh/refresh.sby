@@ -1,6 +1,5 @@
-# The unit carries concurrent assertions that this front end cannot read, so it is read on its own
-# with assertions ignored, inside a wrapper that fixes the proof size, and the harness is read after
-# it. The prove task did not close in the runs tried, so it is left out of the default set.
+# The unit is read inside a wrapper that fixes the proof size and shows the harness the units'
+# requests. The prove task did not close in the runs tried, so it is left out of the default set.
 [tasks]
 bmc cover: default
 prove
@@ -18,8 +17,7 @@ cover: smtbmc yices
 prove: abc pdr
 
 [script]
-read_slang --ignore-assertions --top thb_refresh_formal_unit thb_pkg.sv thb_refresh_pc.sv thb_refresh_power.sv thb_refresh.sv thb_refresh_formal_unit.sv
-read_slang --top thb_refresh_formal thb_pkg.sv thb_refresh_formal.sv
+read_slang --top thb_refresh_formal thb_pkg.sv thb_refresh_pc.sv thb_refresh_power.sv thb_refresh.sv thb_refresh_formal_unit.sv thb_refresh_formal.sv
 prep -top thb_refresh_formal
 
 [files]

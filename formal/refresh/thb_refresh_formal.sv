@@ -112,7 +112,7 @@ module thb_refresh_formal
     end
     refresh_wait = bound_t'(rcfg.timing.trp)
                  + (rcfg.refresh.per_bank ? bound_t'(rcfg.timing.trrefd) : bound_t'(rcfg.timing.trfc));
-    urgency_bound = close_wait + refresh_wait + bound_t'(8);
+    urgency_bound = close_wait + refresh_wait + bound_t'(rcfg.timing.tccd) + bound_t'(17);
 
     shortest_interval = '1;
     for (int code = 0; code < NUM_TEMP_CODES; code++) begin
@@ -143,18 +143,45 @@ module thb_refresh_formal
 
   // blocks, interrupts and the power status are not checked here
   // verilator lint_off UNUSEDSIGNAL
-  thb_row_cand_t                          maint_cand;
-  thb_ref_stat_t                          stat;
-  thb_irq_t                               irq_event;
-  logic          [    NUM_PC-1:0][NB-1:0] ref_block;
+  thb_row_cand_t                                  maint_cand;
+  thb_ref_stat_t                                  stat;
+  thb_irq_t                                       irq_event;
+  logic          [    NUM_PC-1:0][        NB-1:0] ref_block;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                   maint_issue;
-  logic          [WAIT_WIDTH-1:0]         offer_wait;
-  bound_t                                 grant_bound;
+  logic                                           maint_issue;
+  logic          [WAIT_WIDTH-1:0]                 offer_wait;
+  bound_t                                         grant_bound;
 
   // maintenance grants
-  // Each offer is granted within its share of the urgency bound. A precharge gets the close wait
-  // and every other command gets tRP plus the refresh spacing, both rounded up to whole cycles.
+  // A command is granted at the latest when it has waited its share of the urgency bound, a PRE the
+  // close wait and every other command tRP plus the refresh spacing, both rounded up to whole
+  // cycles. The wait of a unit command counts from the cycle its unit raised the request, because
+  // its legality depends only on earlier commands to its own pseudo-channel, and the wait of a
+  // power command counts from its offer.
+  logic          [    NUM_PC-1:0]                 unit_valid;
+  thb_row_cmd_e  [    NUM_PC-1:0]                 unit_cmd;
+  logic          [    NUM_PC-1:0]                 unit_valid_prev;
+  thb_row_cmd_e  [    NUM_PC-1:0]                 unit_cmd_prev;
+  logic          [    NUM_PC-1:0][WAIT_WIDTH-1:0] unit_age;
+  logic          [    NUM_PC-1:0][WAIT_WIDTH-1:0] unit_wait;
+  logic                                           power_owned;
+  logic          [WAIT_WIDTH-1:0]                 cand_wait;
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_wait
+    assign unit_wait[pc] = (unit_valid_prev[pc] && unit_cmd_prev[pc] == unit_cmd[pc]) ? unit_age[pc]
+                                                                                      : '0;
+
+    always_ff @(posedge clk) begin
+      unit_valid_prev[pc] <= rst_n && unit_valid[pc];
+      unit_cmd_prev[pc]   <= unit_cmd[pc];
+      if (unit_wait[pc] != '1) begin
+        unit_age[pc] <= unit_wait[pc] + 1'b1;
+      end else begin
+        unit_age[pc] <= unit_wait[pc];
+      end
+    end
+  end
+
   always_comb begin
     if (maint_cand.cmd inside {ROW_PRE, ROW_PREA}) begin
       grant_bound = (close_wait + bound_t'(1)) >> 1;
@@ -163,7 +190,8 @@ module thb_refresh_formal
     end
   end
 
-  assign maint_issue = maint_cand.valid && (grant_early || (bound_t'(offer_wait) >= grant_bound));
+  assign cand_wait   = power_owned ? offer_wait : unit_wait[maint_cand.pc];
+  assign maint_issue = maint_cand.valid && (grant_early || (bound_t'(cand_wait) >= grant_bound));
 
   always_ff @(posedge clk) begin
     if (!rst_n || !maint_cand.valid || maint_issue) begin
@@ -188,7 +216,10 @@ module thb_refresh_formal
       .maint_cand (maint_cand),
       .maint_issue(maint_issue),
       .stat       (stat),
-      .irq_event  (irq_event)
+      .irq_event  (irq_event),
+      .unit_valid (unit_valid),
+      .unit_cmd   (unit_cmd),
+      .power_owned(power_owned)
   );
 
   // debt limits

@@ -15,7 +15,10 @@ module thb_refresh_formal_unit
     output thb_row_cand_t                       maint_cand,
     input  logic                                maint_issue,
     output thb_ref_stat_t                       stat,
-    output thb_irq_t                            irq_event
+    output thb_irq_t                            irq_event,
+    output logic          [    NUM_PC-1:0]      unit_valid,
+    output thb_row_cmd_e  [    NUM_PC-1:0]      unit_cmd,
+    output logic                                power_owned
 );
 
   localparam thb_cfg_t CFG = '{NUM_BANKS: 4, QUEUE_DEPTH: 8, ROW_WIDTH: 14, AXI_ID_WIDTH: 8};
@@ -39,5 +42,13 @@ module thb_refresh_formal_unit
       .stat       (stat),
       .irq_event  (irq_event)
   );
+
+  // requests of the units, for the harness grant timers
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_unit
+    assign unit_valid[pc] = u_refresh.g_pc[pc].u_pc.req_valid;
+    assign unit_cmd[pc]   = u_refresh.g_pc[pc].u_pc.req_cmd;
+  end
+
+  assign power_owned = u_refresh.owner == '0;
 
 endmodule
