@@ -36,6 +36,7 @@ module thb_fe_rob
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned TurnWidth = (NUM_PC > 1) ? $clog2(NUM_PC) : 1;
+  localparam int unsigned OutcomeWidth = $clog2(NUM_PC + 1);
 
   typedef enum logic [1:0] {
     SLOT_FREE,
@@ -78,17 +79,52 @@ module thb_fe_rob
   logic        [    ROB_DEPTH-1:0]                    tail;
   logic        [    ROB_DEPTH-1:0][ROB_IDX_WIDTH-1:0] next;
 
-  // same-ID predecessor and selection
+  // same-ID predecessor
   logic                                               pred_found;
   logic        [ROB_IDX_WIDTH-1:0]                    pred_slot;
+
+  // pick stage
   logic        [    ROB_DEPTH-1:0]                    eligible;
-  logic        [    ROB_DEPTH-1:0]                    eligible_above;
-  logic        [ROB_IDX_WIDTH-1:0]                    rr_ptr;
+  logic        [    ROB_DEPTH-1:0]                    ready_next;
+  logic        [    ROB_DEPTH-1:0]                    released;
+  logic        [       NUM_PC-1:0][    ROB_DEPTH-1:0] arriving;
+  logic        [       NUM_PC-1:0][    ROB_DEPTH-1:0] line_released;
+  logic        [         NUM_PC:0][    ROB_DEPTH-1:0] outcome_candidates;
+  logic        [         NUM_PC:0]                    outcome_found;
+  logic        [         NUM_PC:0][    ROB_DEPTH-1:0] outcome_onehot;
+  logic        [         NUM_PC:0][ROB_IDX_WIDTH-1:0] outcome_pick;
+  logic        [ OutcomeWidth-1:0]                    outcome;
+  logic        [    ROB_DEPTH-1:0]                    rr_above;
+  logic        [    ROB_DEPTH-1:0]                    pick_above;
+  logic        [    ROB_DEPTH-1:0]                    rr_mask;
+  logic                                               pick_found;
   logic        [ROB_IDX_WIDTH-1:0]                    pick;
+  logic        [    ROB_DEPTH-1:0]                    pick_onehot;
+  logic                                               pick_load;
+  logic                                               pick_valid_q;
+  logic        [ROB_IDX_WIDTH-1:0]                    pick_q;
+  logic        [    ROB_DEPTH-1:0]                    pick_onehot_q;
+
+  // fields of the registered pick
+  line_src_e                                          pick_src;
+  logic        [  FwdIdxWidth-1:0]                    pick_entry;
+  logic        [     ID_WIDTH-1:0]                    pick_id;
+  logic        [              1:0]                    pick_resp;
+  logic                                               pick_last;
+  logic                                               pick_tail;
+  logic        [ROB_IDX_WIDTH-1:0]                    pick_next;
+
+  // send
   logic                                               credit;
   logic                                               send_ram;
   logic                                               bypass;
   logic                                               bypass_pc;
+  logic        [       NUM_PC-1:0]                    line_hold;
+  logic        [       NUM_PC-1:0]                    line_tail;
+  logic        [       NUM_PC-1:0][ROB_IDX_WIDTH-1:0] line_next;
+  logic        [ROB_IDX_WIDTH-1:0]                    bypass_slot;
+  logic                                               bypass_tail;
+  logic        [ROB_IDX_WIDTH-1:0]                    bypass_next;
   logic                                               send_valid;
   logic        [ROB_IDX_WIDTH-1:0]                    send_slot;
 
@@ -124,6 +160,20 @@ module thb_fe_rob
   logic        [       NUM_PC-1:0]                    fwd_ready_q;
   logic        [    TurnWidth-1:0]                    fwd_turn;
 
+  // Prefix OR in log depth, because a priority loop over 64 slots is built as a serial chain.
+  function automatic logic [ROB_DEPTH-1:0] set_below(logic [ROB_DEPTH-1:0] bits);
+    logic [ROB_DEPTH-1:0] below;
+    below = bits << 1;
+    for (int shift = 1; shift < ROB_DEPTH; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return below;
+  endfunction
+
+  function automatic logic [ROB_DEPTH-1:0] lowest_set(logic [ROB_DEPTH-1:0] bits);
+    return bits & ~set_below(bits);
+  endfunction
+
   // lowest free slot
   always_comb begin
     alloc_ok   = 1'b0;
@@ -148,41 +198,110 @@ module thb_fe_rob
     end
   end
 
-  // round-robin pick among ready heads
+  // A line is picked in the cycle before it is sent, from the slots that will be ready and
+  // free of a hold in the next cycle. Lines completing now and successors released by the line
+  // leaving now are included, so a stored line still leaves in the cycle after it is written.
+  // Local beats join a cycle later. A pick that cannot be sent for lack of credit is kept, so
+  // credit only steers the pick register.
   always_comb begin
     for (int i = 0; i < ROB_DEPTH; i++) begin
       eligible[i] = (state[i] == SLOT_READY) && !hold[i];
-    end
-    eligible_above = eligible & ~((ROB_DEPTH'(2) << rr_ptr) - ROB_DEPTH'(1));
-    pick = '0;
-    for (int i = ROB_DEPTH - 1; i >= 0; i--) begin
-      if (eligible[i]) begin
-        pick = ROB_IDX_WIDTH'(i);
-      end
-    end
-    for (int i = ROB_DEPTH - 1; i >= 0; i--) begin
-      if (eligible_above[i]) begin
-        pick = ROB_IDX_WIDTH'(i);
+      ready_next[i] = (state[i] == SLOT_READY)
+          || (copy_data_valid && fwd_rob[flight_entry] == ROB_IDX_WIDTH'(i));
+      released[i] = pick_valid_q && !pick_tail && (pick_next == ROB_IDX_WIDTH'(i));
+      for (int p = 0; p < NUM_PC; p++) begin
+        arriving[p][i] = rd_line[p].valid && (rd_line[p].rob == ROB_IDX_WIDTH'(i));
+        line_released[p][i] = !line_tail[p] && (line_next[p] == ROB_IDX_WIDTH'(i));
+        ready_next[i] = ready_next[i] || arriving[p][i];
       end
     end
   end
 
+  // The pick is formed for each bypass outcome and selected last, because the bypass decision
+  // waits for the hold bit of the arriving line. A bypass only happens with no pick registered.
+  always_comb begin
+    pick_above = set_below(pick_onehot_q);
+    rr_mask = pick_valid_q ? pick_above : rr_above;
+    for (int v = 0; v <= NUM_PC; v++) begin
+      if (v == NUM_PC) begin
+        outcome_candidates[v] = ready_next & (~hold | released) & ~pick_onehot_q;
+      end else begin
+        outcome_candidates[v] = ready_next & (~hold | line_released[v]) & ~arriving[v];
+      end
+      outcome_found[v] = (outcome_candidates[v] != '0);
+      outcome_onehot[v] = ((outcome_candidates[v] & rr_mask) != '0) ?
+          lowest_set(outcome_candidates[v] & rr_mask) : lowest_set(outcome_candidates[v]);
+      outcome_pick[v] = '0;
+      for (int i = 0; i < ROB_DEPTH; i++) begin
+        outcome_pick[v] = outcome_pick[v] | (ROB_IDX_WIDTH'(i) & {ROB_IDX_WIDTH{outcome_onehot[v][i]}});
+      end
+    end
+    outcome     = bypass ? OutcomeWidth'(bypass_pc) : OutcomeWidth'(NUM_PC);
+    pick_found  = outcome_found[outcome];
+    pick_onehot = outcome_onehot[outcome];
+    pick        = outcome_pick[outcome];
+  end
+
+  assign credit = (OutCountWidth'(out_count) + OutCountWidth'(inflight_valid)) < OutCountWidth'(OutDepth);
+  assign send_ram = live && credit && pick_valid_q;
+  assign pick_load = send_ram || !pick_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q  <= 1'b0;
+      pick_q        <= '0;
+      pick_onehot_q <= '0;
+    end else if (pick_load) begin
+      pick_valid_q  <= pick_found;
+      pick_q        <= pick;
+      pick_onehot_q <= pick_onehot;
+    end
+  end
+
+  // slot fields by AND-OR on the one-hot pick
+  always_comb begin
+    logic [1:0] src_bits;
+    src_bits   = '0;
+    pick_entry = '0;
+    pick_id    = '0;
+    pick_resp  = '0;
+    pick_last  = 1'b0;
+    pick_tail  = 1'b0;
+    pick_next  = '0;
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      src_bits   = src_bits | (src[i] & {2{pick_onehot_q[i]}});
+      pick_entry = pick_entry | (src_entry[i] & {FwdIdxWidth{pick_onehot_q[i]}});
+      pick_id    = pick_id | (id[i] & {ID_WIDTH{pick_onehot_q[i]}});
+      pick_resp  = pick_resp | (resp[i] & {2{pick_onehot_q[i]}});
+      pick_last  = pick_last | (last[i] & pick_onehot_q[i]);
+      pick_tail  = pick_tail | (tail[i] & pick_onehot_q[i]);
+      pick_next  = pick_next | (next[i] & {ROB_IDX_WIDTH{pick_onehot_q[i]}});
+    end
+    pick_src = line_src_e'(src_bits);
+  end
+
   // A line goes straight to R only when nothing is queued ahead of it.
   always_comb begin
-    credit = (OutCountWidth'(out_count) + OutCountWidth'(inflight_valid)) < OutCountWidth'(OutDepth);
-    send_ram = live && credit && (eligible != '0);
+    for (int p = 0; p < NUM_PC; p++) begin
+      line_hold[p] = hold[rd_line[p].rob];
+      line_tail[p] = tail[rd_line[p].rob];
+      line_next[p] = next[rd_line[p].rob];
+    end
     bypass = 1'b0;
     bypass_pc = 1'b0;
-    if (!send_ram && out_empty && !inflight_valid) begin
+    if (!pick_valid_q && out_empty && !inflight_valid) begin
       for (int p = NUM_PC - 1; p >= 0; p--) begin
-        if (rd_line[p].valid && !hold[rd_line[p].rob]) begin
+        if (rd_line[p].valid && !line_hold[p]) begin
           bypass = 1'b1;
           bypass_pc = p[0];
         end
       end
     end
-    send_valid = send_ram || bypass;
-    send_slot  = send_ram ? pick : rd_line[bypass_pc].rob;
+    bypass_slot = rd_line[bypass_pc].rob;
+    bypass_tail = line_tail[bypass_pc];
+    bypass_next = line_next[bypass_pc];
+    send_valid  = send_ram || bypass;
+    send_slot   = send_ram ? pick_q : bypass_slot;
   end
 
   // slot state
@@ -198,7 +317,7 @@ module thb_fe_rob
       hold      <= '0;
       tail      <= '0;
       next      <= '0;
-      rr_ptr    <= '0;
+      rr_above  <= ~ROB_DEPTH'(1);
     end else begin
       if (alloc_valid) begin
         state[alloc_slot] <= alloc_local ? SLOT_READY : SLOT_WAIT;
@@ -231,16 +350,26 @@ module thb_fe_rob
         state[fwd_rob[flight_entry]] <= SLOT_READY;
       end
 
-      if (send_valid) begin
-        state[send_slot] <= SLOT_FREE;
-        tail[send_slot]  <= 1'b0;
-        if (!tail[send_slot]) begin
-          hold[next[send_slot]] <= 1'b0;
+      if (bypass) begin
+        state[bypass_slot] <= SLOT_FREE;
+        tail[bypass_slot]  <= 1'b0;
+        if (!bypass_tail) begin
+          hold[bypass_next] <= 1'b0;
         end
       end
 
+      for (int i = 0; i < ROB_DEPTH; i++) begin
+        if (send_ram && pick_onehot_q[i]) begin
+          state[i] <= SLOT_FREE;
+          tail[i]  <= 1'b0;
+        end
+      end
+      if (send_ram && !pick_tail) begin
+        hold[pick_next] <= 1'b0;
+      end
+
       if (send_ram) begin
-        rr_ptr <= pick;
+        rr_above <= pick_above;
       end
     end
   end
@@ -262,7 +391,7 @@ module thb_fe_rob
         .waddr(rd_line[p].rob),
         .wdata(rd_line[p].data),
         .re   (send_ram),
-        .raddr(pick),
+        .raddr(pick_q),
         .rdata(ram_rdata[p])
     );
   end
@@ -278,17 +407,17 @@ module thb_fe_rob
     end else begin
       inflight_valid <= send_ram;
       if (send_ram) begin
-        inflight_src   <= src[pick];
-        inflight_entry <= src_entry[pick];
-        inflight_resp  <= resp[pick];
-        inflight_last  <= last[pick];
+        inflight_src   <= pick_src;
+        inflight_entry <= pick_entry;
+        inflight_resp  <= pick_resp;
+        inflight_last  <= pick_last;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (send_ram) begin
-      inflight_id <= id[pick];
+      inflight_id <= pick_id;
     end
   end
 
@@ -310,10 +439,10 @@ module thb_fe_rob
       out_push_data.resp = inflight_resp;
       out_push_data.last = inflight_last;
     end else begin
-      out_push_data.id   = id[send_slot];
+      out_push_data.id   = id[bypass_slot];
       out_push_data.data = rd_line[bypass_pc].data;
-      out_push_data.resp = rd_line[bypass_pc].error ? AXI_RESP_SLVERR : resp[send_slot];
-      out_push_data.last = last[send_slot];
+      out_push_data.resp = rd_line[bypass_pc].error ? AXI_RESP_SLVERR : resp[bypass_slot];
+      out_push_data.last = last[bypass_slot];
     end
   end
 
@@ -456,6 +585,22 @@ module thb_fe_rob
   send_only_completed :
   assert property (@(posedge clk) disable iff (!rst_n)
     send_ram |-> state[send_slot] == SLOT_READY);
+
+  pick_still_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid_q |-> eligible[pick_q]);
+
+  pick_onehot_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_onehot_q == (pick_valid_q ? ROB_DEPTH'(1) << pick_q : '0));
+
+  pick_kept_until_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid_q && !send_ram |=> pick_valid_q && $stable(pick_q));
+
+  send_or_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(send_ram && bypass));
 
   out_queue_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)

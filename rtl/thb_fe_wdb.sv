@@ -33,7 +33,9 @@ module thb_fe_wdb
   logic                       release_q;
   logic [  WDB_IDX_WIDTH-1:0] release_q_slot;
   logic [      WDB_DEPTH-1:0] freed;
+  logic [      WDB_DEPTH-1:0] kept;
   logic [      WDB_DEPTH-1:0] used_next;
+  logic [WDB_COUNT_WIDTH-1:0] kept_count;
   logic [WDB_COUNT_WIDTH-1:0] count_next;
   logic                       cmd_turn;
   logic                       cmd_grant;
@@ -65,15 +67,19 @@ module thb_fe_wdb
     end
   end
 
+  // The allocated slot is always a free one, so the late alloc_valid is added after the
+  // slots that stay used have been counted.
   always_comb begin
     alloc_mask = alloc_valid ? WDB_DEPTH'(1) << alloc_slot : '0;
     release_mask = release_q ? WDB_DEPTH'(1) << release_q_slot : '0;
     freed = (release_mask | held_for_copy) & ~copy_pending;
-    used_next = (used & ~freed) | alloc_mask;
-    count_next = '0;
+    kept = used & ~freed;
+    used_next = kept | alloc_mask;
+    kept_count = '0;
     for (int i = 0; i < WDB_DEPTH; i++) begin
-      count_next = count_next + WDB_COUNT_WIDTH'(used_next[i]);
+      kept_count = kept_count + WDB_COUNT_WIDTH'(kept[i]);
     end
+    count_next = kept_count + WDB_COUNT_WIDTH'(alloc_valid);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -155,6 +161,10 @@ module thb_fe_wdb
   count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     count <= WDB_COUNT_WIDTH'(WDB_DEPTH));
+
+  count_matches_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    count == WDB_COUNT_WIDTH'($countones(used)));
   // verilog_format: on
   // verilator lint_on SYNCASYNCNET
 

@@ -83,7 +83,18 @@ module thb_fe_wr
   logic      [        AXI_ADDR_WIDTH-1:0] beat_addr;
   logic      [        AXI_ADDR_WIDTH-1:0] saved_addr;
   logic      [        AXI_ADDR_WIDTH-1:0] next_addr;
-  logic      [            LINE_BYTES-1:0] lanes;
+  logic      [            LINE_BYTES-1:0] beat_lanes;
+  logic      [            LINE_BYTES-1:0] next_lanes;
+  logic      [            LINE_BYTES-1:0] lanes_q;
+  burst_t                                 incoming;
+  logic      [        AXI_ADDR_WIDTH-1:0] lanes_addr;
+  logic      [                       7:0] lanes_len;
+  logic      [                       2:0] lanes_size;
+  logic      [                       1:0] lanes_burst;
+  // verilator lint_off UNUSEDSIGNAL
+  // the lanes instance runs one beat ahead and only its byte lanes are kept
+  logic      [        AXI_ADDR_WIDTH-1:0] lanes_next_addr;
+  // verilator lint_on UNUSEDSIGNAL
   logic      [        AXI_STRB_WIDTH-1:0] strb;
   logic      [        ATOMS_PER_LINE-1:0] atoms;
   logic      [        ATOMS_PER_LINE-1:0] full;
@@ -159,9 +170,11 @@ module thb_fe_wr
     end
   end
 
+  assign incoming = aw_empty ? aw_entry : queue_head;
+
   always_ff @(posedge clk) begin
     if (head_load) begin
-      head <= aw_empty ? aw_entry : queue_head;
+      head <= incoming;
     end
   end
 
@@ -174,8 +187,39 @@ module thb_fe_wr
       .size     (head.size),
       .burst    (head.burst),
       .next_addr(next_addr),
-      .lanes    (lanes)
+      .lanes    (beat_lanes)
   );
+
+  // The byte lanes of the next beat are registered when a beat is taken or a burst is loaded,
+  // to keep the lane decode off the path from the beat counter to the WDB count.
+  always_comb begin
+    if (head_load) begin
+      lanes_addr  = incoming.addr;
+      lanes_len   = incoming.len;
+      lanes_size  = incoming.size;
+      lanes_burst = incoming.burst;
+    end else begin
+      lanes_addr  = next_addr;
+      lanes_len   = head.len;
+      lanes_size  = head.size;
+      lanes_burst = head.burst;
+    end
+  end
+
+  thb_fe_beat u_lanes (
+      .addr     (lanes_addr),
+      .len      (lanes_len),
+      .size     (lanes_size),
+      .burst    (lanes_burst),
+      .next_addr(lanes_next_addr),
+      .lanes    (next_lanes)
+  );
+
+  always_ff @(posedge clk) begin
+    if (head_load || w_take) begin
+      lanes_q <= next_lanes;
+    end
+  end
 
   thb_fe_map #(
       .CFG(CFG)
@@ -190,7 +234,7 @@ module thb_fe_wr
 
   // Strobes outside the lanes of a narrow or unaligned beat are dropped.
   always_comb begin
-    strb = w_strb & lanes;
+    strb = w_strb & lanes_q;
     for (int a = 0; a < ATOMS_PER_LINE; a++) begin
       atoms[a] = |strb[a*AtomBytes+:AtomBytes];
       full[a]  = &strb[a*AtomBytes+:AtomBytes];
@@ -284,6 +328,10 @@ module thb_fe_wr
   aw_queue_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
     aw_take |-> !aw_full || (head_load && aw_empty));
+
+  lanes_of_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid |-> lanes_q == beat_lanes);
 
   w_last_matches_len :
   assert property (@(posedge clk) disable iff (!rst_n)
