@@ -337,7 +337,9 @@ Refresh and power
 
 While ``ref_block[p][b]`` is high, the scheduler offers no ACT and no first
 column command of a new line to bank b. The maintenance candidate is held until
-``maint_issue``. ``stat.shutdown`` tells the front end to refuse new requests.
+``maint_issue``, with two exceptions: a waiting refresh command gives way to an
+urgent command of the other pseudo-channel, so that two urgent pseudo-channels
+take turns, and a running refresh is dropped when refresh is disabled. ``stat.shutdown`` tells the front end to refuse new requests.
 Power-state decisions use the idle outputs of the front end, schedulers and
 command path.
 
