@@ -12,3 +12,6 @@ SYNTH_LINT_OURS = --ours
 
 EQUIV         = eqcheck
 PNR_EXE       = /usr/local/bin/laypnr
+
+# a line of a simulation log that reports a failure while running, not while building
+SIM_FAIL_PATTERN = ^(ERROR|FATAL):
