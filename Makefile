@@ -58,6 +58,12 @@ test:
 model:
 	bash model/run.sh $(BUILD)/model
 
+.PHONY: mutants
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	SIM="$(SIM_RUN)" SEED_OPT="$(SIM_SEED_OPT)" TOP_OPT="$(SIM_TOP_OPT)" FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
+	  BUILD=$(BUILD)/mutants JOBS=$(JOBS) bash dv/mutants/run.sh dv/mutants/table.tsv
+
 .PHONY: formal
 formal:
 	bash formal/run.sh $(BUILD)/formal

@@ -50,7 +50,7 @@ def candidate_lines(files):
                     continue
                 if not stripped or SKIP.match(text):
                     continue
-                if not any(old in text for old, _ in OPERATORS):
+                if mutate(text) is None:
                     continue
                 row = (path, number, text.rstrip("\n"))
                 (control if CONTROL.search(text) else data).append(row)
@@ -70,10 +70,18 @@ def shuf(rows, count, seed):
     return [rows[int(index)] for index in picked]
 
 
+NONBLOCKING = re.compile(r"^(\s*[\w.\[\]:+ -]+?\s*<=\s*)(.*)$")
+
+
 def mutate(text):
+    """Return the mutated line, or None. The target of a nonblocking assignment is never mutated."""
+    head, body = "", text
+    match = NONBLOCKING.match(text)
+    if match and "(" not in match.group(1):
+        head, body = match.group(1), match.group(2)
     for old, new in OPERATORS:
-        if old in text:
-            return old, new
+        if old in body:
+            return head + body.replace(old, new, 1)
     return None
 
 
@@ -116,14 +124,10 @@ def main():
             handle.write("# deliberate test bugs: each row is applied to a copy of the RTL, never to the product\n")
             handle.write("# id\tfile\tline\tkind\told\tnew\ttest\n")
         for (path, number, text), kind in drawn:
-            operator = mutate(text)
-            if operator is None:
-                continue
-            old, new = operator
+            mutated = mutate(text)
             test = next((name for prefix, name in test_map if os.path.basename(path).startswith(prefix)), None)
             if test is None:
                 sys.exit(f"no test for {path}")
-            mutated = text.replace(old, new, 1)
             handle.write(f"m{next_id:02d}\t{path}\t{number}\t{kind}\t{text.strip()}\t{mutated.strip()}\t{test}\n")
             next_id += 1
 
