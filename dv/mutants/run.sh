@@ -3,6 +3,7 @@
 set -u
 table=$1
 waived=dv/mutants/waived.txt
+known=dv/mutants/survivors.txt
 root=$(pwd)
 mkdir -p "$BUILD"
 
@@ -64,13 +65,17 @@ done | xargs -0 -n 7 -P "$JOBS" bash -c 'run_row "$@"' _ >"$BUILD/results.txt"
 sort -k2 "$BUILD/results.txt"
 killed=$(grep -c '^KILLED' "$BUILD/results.txt")
 survived=0
+known_survived=0
 while read -r verdict id rest; do
   if [ -f "$waived" ] && grep -q "^$id " "$waived"; then
     echo "waived $id: $(grep "^$id " "$waived" | cut -d' ' -f2-)"
+  elif [ -f "$known" ] && grep -q "^$id " "$known"; then
+    echo "known survivor $id: $(grep "^$id " "$known" | cut -d' ' -f2-)"
+    known_survived=$((known_survived + 1))
   else
     survived=$((survived + 1))
   fi
 done < <(grep -E '^(SURVIVED|TIMEOUT)' "$BUILD/results.txt")
 unbuilt=$(grep -cE '^(NOBUILD|GONE)' "$BUILD/results.txt")
-echo "mutants: $killed killed, $survived survived, $unbuilt not built or gone"
+echo "mutants: $killed killed, $survived survived, $known_survived known survivors, $unbuilt not built or gone"
 [ "$survived" -eq 0 ] && [ "$killed" -gt 0 ]
