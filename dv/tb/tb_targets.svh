@@ -250,6 +250,7 @@ task run_test(string name);
     "test_dr12_same_cycle_read_write": test_dr12_same_cycle_read_write();
     "test_dr13_aged_both_modes": test_dr13_aged_both_modes();
     "test_dr14_zero_strobe_beat": test_dr14_zero_strobe_beat();
+    "test_lone_write_latency": test_lone_write_latency();
     "test_target_streaming": test_target_streaming();
     "test_target_random_read": test_target_random_read();
     "test_target_act_earliest": test_target_act_earliest();

@@ -775,6 +775,89 @@ task test_dr14_zero_strobe_beat();
   check_device_image();
 endtask
 
+// a write alone on an idle channel, from its W handshake to its first WR
+task lone_write_latency(tb_burst burst, int budget, bit rmw, string what);
+  tb_location_t location;
+  longint unsigned handshake;
+  longint unsigned read_cycle;
+  longint unsigned write_cycle;
+  int waited;
+  location = decode_line(longint'(burst.addr) >> LINE_OFFSET_WIDTH);
+  expect_true(!rules.open[location.pc][location.bank], $sformatf(
+              "%s: bank %0d of PC%0d is open before the write", what, location.bank, location.pc));
+  send_write(burst);
+
+  // sample on the falling edge, so that the W handshake of the previous rising edge and the PHY
+  // command that the device takes at the next one have both settled
+  while (w_queue.size() != 0) @(negedge vif.clk);
+  handshake = cycle - 1;
+
+  read_cycle = 0;
+  write_cycle = 0;
+  waited = 0;
+  while (write_cycle == 0 && waited < 4 * age_cap + 400) begin
+    @(negedge vif.clk);
+    waited++;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      thb_col_slot_t command;
+      command = vif.phy_req.col[s];
+      if (command.pc == location.pc) begin
+        if (command.cmd inside {COL_RD, COL_RDA} && read_cycle == 0) read_cycle = cycle;
+        if (command.cmd inside {COL_WR, COL_WRA} && write_cycle == 0) write_cycle = cycle;
+      end
+    end
+  end
+
+  $display("%s: W handshake in cycle %0d, first WR %0d cycles later, budget %0d", what, handshake,
+           write_cycle - handshake, budget);
+  expect_true(write_cycle != 0, $sformatf("%s: no WR within %0d cycles", what, waited));
+  expect_true(
+      write_cycle != 0 && write_cycle - handshake <= budget, $sformatf(
+      "%s: WR %0d cycles after the W handshake, budget %0d", what, write_cycle - handshake, budget
+      ));
+  if (rmw)
+    expect_true(read_cycle != 0 && read_cycle < write_cycle, $sformatf(
+                "%s: no RMW read ahead of the WR", what));
+  else expect_true(read_cycle == 0, $sformatf("%s: a read issued for a full-line write", what));
+  wait_idle(4000, what);
+endtask
+
+// Refresh stays off, because the refreshes pulled in after initialization can hold the banks
+// for up to two tRFC.
+task test_lone_write_latency();
+  longint unsigned address;
+
+  // full line without ECC
+  default_settings();
+  refresh_enable = 1'b0;
+  apply_reset(10);
+  initialize();
+  repeat (100) @(posedge vif.clk);
+  address = line_address(1'b0, 3, 21, 5);
+  lone_write_latency(make_burst(1'b1, 1, address, 0, 6, BURST_INCR), (timing.trcd + 1) / 2 + 12,
+                     1'b0, "full-line write");
+  read_line(address, 2);
+  wait_idle(4000, "read of the full line");
+  check_device_image();
+
+  // partial line with ECC, where closed paging leaves the prefilled bank closed
+  default_settings();
+  refresh_enable = 1'b0;
+  page_policy = PAGE_CLOSED;
+  ecc_mode = 1'b1;
+  model.unwritten_known = 1'b0;
+  apply_reset(10);
+  initialize();
+  address = line_address(1'b1, 6, 40, 9);
+  prefill_lines(address, 1);
+  repeat (100) @(posedge vif.clk);
+  lone_write_latency(make_burst(1'b1, 3, address + 5, 0, 2, BURST_INCR),
+                     (timing.rl + timing.trcd + 1) / 2 + 20, 1'b1, "partial ECC write");
+  read_line(address, 4);
+  wait_idle(4000, "read of the merged line");
+  check_device_image();
+endtask
+
 // CATTRIP (DR-9 and writes in flight)
 task cattrip_and_drain(string what);
   bit [31:0] status;
