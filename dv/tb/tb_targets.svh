@@ -223,6 +223,7 @@ task run_test(string name);
     "test_errors": test_errors();
     "test_random": test_random();
     "test_random_ecc": test_random_ecc();
+    "test_write_latency_slots": test_write_latency_slots();
     "test_refresh_enable": test_refresh_enable();
     "test_ecc_errors": test_ecc_errors();
     "test_power_states": test_power_states();

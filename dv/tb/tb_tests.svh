@@ -376,6 +376,35 @@ task test_random_ecc();
   check_device_image();
 endtask
 
+// write data at an odd and an even WL, from either slot, with ECC and RMW traffic
+task test_write_latency_slots();
+  longint unsigned base;
+  int wl_values[2] = '{7, 10};
+  int rl_values[2] = '{15, 20};
+  for (int pass = 0; pass < 2; pass++) begin
+    default_settings();
+    timing.wl = wl_values[pass];
+    timing.rl = rl_values[pass];
+    ecc_mode = 1'b1;
+    model.unwritten_known = 1'b0;
+    apply_reset(10);
+    initialize();
+    $display("write latency pass %0d: WL %0d RL %0d", pass, timing.wl, timing.rl);
+    valid_gap_percent = $urandom_range(0, 30);
+    ready_percent = $urandom_range(50, 100);
+    base = line_address(1'b0, $urandom_range(0, num_banks - 1), $urandom_range(0, 200), 0);
+    prefill_lines(base, 64);
+    for (int i = 0; i < 80; i++) begin
+      tb_burst burst;
+      burst = random_burst($urandom_range(0, 1) == 0, base, 64, 7);
+      if (burst.is_write) send_write(burst);
+      else send_read(burst);
+    end
+    wait_idle(30000, "odd and even WL traffic");
+    check_device_image();
+  end
+endtask
+
 // reset under traffic, then init and an access in the first cycle it is allowed (DR-10)
 task restart_and_access(string what);
   int waited;
