@@ -403,7 +403,10 @@ When it reaches or passes the current interval, the debt rises by 1 and the
 counter restarts at 0. A change of the TEMP code or of ``TEMP_RATE`` takes effect
 at once, so the running counter is compared with the new interval, and the debt
 is kept. Each REF or REFSB lowers the debt by 1. The counters and the debt start
-at zero when ``STATUS.INIT_DONE`` is set and are held while ``CTRL.REF_EN`` is 0.
+at zero when ``STATUS.INIT_DONE`` is set and are held while ``CTRL.REF_EN`` is 0. The
+debt limits hold while ``CTRL.REF_EN`` stays 1. Clearing it also drops a
+refresh in progress, so software that clears it takes over the refresh
+obligation until it is set again.
 
 The controller issues a refresh to an idle pseudo-channel (REF) or an idle bank
 (REFSB) while the debt is positive. It may issue refreshes early while the debt
@@ -438,13 +441,19 @@ The channel is idle when no AXI request is outstanding and no command or data
 transfer is in flight. With ``CTRL.PD_EN`` set, the channel enters power-down
 (PDE) after ``PD_IDLE`` consecutive idle cycles in which neither debt is
 positive. It leaves power-down (PDX) when a request arrives or a debt becomes
-positive. Banks may stay open in power-down.
+positive. The interval counters are watched directly, so the PDX is offered in
+the first cycle of a positive debt. A PDE that has not issued is withdrawn for
+the same reasons, and a PDE that issues in the cycle a debt rises is followed
+at once by the PDX. Refresh can start while the PDX waits. Banks may stay open
+in power-down.
 
 With ``CTRL.SR_EN`` set, the channel enters self-refresh after ``SR_IDLE``
 consecutive idle cycles. It also enters as soon as it is idle while
 ``CTRL.SR_REQ`` is 1, whatever ``SR_EN``. Before
 SRE it closes every bank (PREA to both pseudo-channels) and issues refreshes
-until neither debt is positive. It leaves self-refresh (SRX) when a request
+until neither debt is positive. A refresh that becomes urgent during the close
+abandons the entry, and a PREA that has not issued is withdrawn. The entry is
+tried again once the channel is idle. It leaves self-refresh (SRX) when a request
 arrives, or when ``SR_REQ`` is cleared if ``SR_REQ`` caused the entry. While in
 self-refresh the counters are held, and on SRX both debts and both counters
 restart at zero. If power-down is active when self-refresh is due, the channel
@@ -972,6 +981,17 @@ idle read latency           one read hitting an open row, no other traffic, no  
 The streaming figure is also reported in all-bank mode, and the idle latency
 to a closed bank, which adds ceil(tRCD/2) cycles, is reported beside the
 open-row figure.
+
+A lone write to a closed bank, with no other traffic and no refresh due or
+running, reaches the PHY within these bounds, counted from the W handshake of
+its beat to the cycle in which ``phy_req`` carries the WR:
+
+=====================================  ===============================
+write                                  bound
+=====================================  ===============================
+full line                              ceil(tRCD/2) + 12 cycles
+partial, ECC mode (RMW read first)     ceil((RL + tRCD)/2) + 20 cycles
+=====================================  ===============================
 
 Model checking
 --------------

@@ -59,7 +59,8 @@ module thb_refresh
   logic         [       NUM_REQ-1:0]                     offer;
   logic                                                  switch_unit;
   logic                                                  drop_unit;
-  logic                                                  urgent_waiting;
+  logic                                                  drop_power;
+  logic                                                  any_urgent;
   logic         [        NUM_PC-1:0]                     continuing;
   logic         [        NUM_PC-1:0]                     unit_next;
   thb_row_cmd_e [        NUM_PC-1:0]                     unit_next_cmd;
@@ -73,6 +74,7 @@ module thb_refresh
   logic         [        NUM_PC-1:0]                     unit_busy;
   logic         [        NUM_PC-1:0]                     unit_want;
   logic         [        NUM_PC-1:0]                     unit_due;
+  logic         [        NUM_PC-1:0]                     unit_due_next;
   logic         [        NUM_PC-1:0]                     unit_urgent;
   logic         [        NUM_PC-1:0][            NB-1:0] unit_block;
   logic signed  [    DEBT_WIDTH-1:0]                     unit_debt      [NUM_PC];
@@ -182,47 +184,51 @@ module thb_refresh
         .busy       (unit_busy[pc]),
         .want       (unit_want[pc]),
         .due        (unit_due[pc]),
+        .due_next   (unit_due_next[pc]),
         .urgent     (unit_urgent[pc]),
         .debt       (unit_debt[pc])
     );
   end
 
   // power states and shutdown
-  assign urgent_waiting = run && (unit_urgent & ~unit_busy) != '0;
+  assign any_urgent = run && unit_urgent != '0;
 
   thb_refresh_power u_power (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .init_done     (init_done),
-      .cfg           (rcfg.power),
-      .shutdown      (shutdown),
-      .all_idle      (all_idle),
-      .units_busy    (|unit_busy),
-      .units_want    (|unit_want),
-      .urgent_waiting(urgent_waiting),
-      .any_due       (|unit_due),
-      .req_valid     (power_valid),
-      .req_cmd       (power_cmd),
-      .req_pc        (power_pc),
-      .locked        (locked[REQ_POWER]),
-      .issued        (issued[REQ_POWER]),
-      .block_all     (block_all),
-      .allow_units   (allow_units),
-      .flush         (flush),
-      .clear_units   (clear_units),
-      .freeze_units  (freeze_units),
-      .power         (power),
-      .shutdown_done (shutdown_done)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .cfg          (rcfg.power),
+      .shutdown     (shutdown),
+      .all_idle     (all_idle),
+      .units_busy   (|unit_busy),
+      .units_want   (|unit_want),
+      .any_urgent   (any_urgent),
+      .any_due      (|unit_due),
+      .any_due_next (|unit_due_next),
+      .req_valid    (power_valid),
+      .req_cmd      (power_cmd),
+      .req_pc       (power_pc),
+      .locked       (locked[REQ_POWER]),
+      .issued       (issued[REQ_POWER]),
+      .block_all    (block_all),
+      .allow_units  (allow_units),
+      .flush        (flush),
+      .clear_units  (clear_units),
+      .freeze_units (freeze_units),
+      .power        (power),
+      .shutdown_done(shutdown_done)
   );
 
   // Arbitration, power first, then urgent units, then the other units. A waiting unit command gives
   // the candidate up to an urgent command of the other unit, so two urgent units take turns and
   // neither waits out the other's tRFC. Without an urgent unit, a unit whose PRE issues keeps the
-  // candidate for its refresh.
+  // candidate for its refresh. A power command that the power manager withdraws leaves the candidate at once.
   assign switch_unit = maint_cand.valid && !maint_issue && owner != REQ_WIDTH'(REQ_POWER) &&
       urgent_request[!maint_cand.pc];
   assign drop_unit = maint_cand.valid && !maint_issue && owner != REQ_WIDTH'(REQ_POWER) && !run;
-  assign load = !maint_cand.valid || maint_issue || switch_unit || drop_unit;
+  assign drop_power = maint_cand.valid && !maint_issue && owner == REQ_WIDTH'(REQ_POWER) &&
+      !power_valid;
+  assign load = !maint_cand.valid || maint_issue || switch_unit || drop_unit || drop_power;
   assign offer[REQ_POWER] = power_valid && !(maint_issue && owner == REQ_WIDTH'(REQ_POWER));
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_offer
@@ -346,7 +352,8 @@ module thb_refresh
     assign opened_blocked[pc] = (bank_open[pc] & ~open_prev[pc] & held_prev[pc]) != '0;
   end
 
-  assign cand_waiting = maint_cand.valid && !maint_issue && !switch_unit && !drop_unit;
+  assign cand_waiting = maint_cand.valid && !maint_issue && !switch_unit && !drop_unit &&
+      !drop_power;
   assign urgent_passed = maint_cand.valid && owner != REQ_WIDTH'(REQ_POWER) &&
       !unit_urgent[maint_cand.pc] && urgent_request != '0;
 

@@ -26,6 +26,7 @@ module thb_refresh_pc
     output logic                              busy,
     output logic                              want,
     output logic                              due,
+    output logic                              due_next,
     output logic                              urgent,
     output logic signed  [    DEBT_WIDTH-1:0] debt
 );
@@ -98,6 +99,7 @@ module thb_refresh_pc
   end
 
   assign due = run && debt > 0;
+  assign due_next = due || (tick && debt == '0);
   assign urgent = debt >= limit;
   assign pull_ok = debt > -pull_in;
 

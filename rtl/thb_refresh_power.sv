@@ -9,8 +9,9 @@ module thb_refresh_power
     input  logic         all_idle,
     input  logic         units_busy,
     input  logic         units_want,
-    input  logic         urgent_waiting,
+    input  logic         any_urgent,
     input  logic         any_due,
+    input  logic         any_due_next,
     output logic         req_valid,
     output thb_row_cmd_e req_cmd,
     output logic         req_pc,
@@ -55,10 +56,12 @@ module thb_refresh_power
   logic   [PD_IDLE_WIDTH-1:0] quiet_count;
   logic   [   WAIT_WIDTH-1:0] wait_count;
   logic                       pd_go;
+  logic                       pd_abort;
   logic                       sr_idle_reached;
   logic                       sr_go;
   logic                       sr_abort;
   logic                       sr_leave;
+  logic                       close_abort;
 
   // idle time
   always_ff @(posedge clk or negedge rst_n) begin
@@ -85,12 +88,15 @@ module thb_refresh_power
   assign sr_idle_reached = cfg.sr_enable && idle_count >= cfg.sr_idle;
   assign sr_go = init_done && !shutdown && all_idle && (sr_idle_reached || cfg.sr_request);
   assign pd_go = init_done && !shutdown && all_idle && cfg.pd_enable && quiet_count >= cfg.pd_idle &&
-      !any_due && !units_busy && !units_want;
+      !any_due_next && !units_busy && !units_want;
+  assign pd_abort = !all_idle || any_due_next || units_want || shutdown;
   assign sr_abort = shutdown || !all_idle || (by_request && !cfg.sr_request);
   assign sr_leave = !all_idle || (!shutdown && by_request && !cfg.sr_request);
+  assign close_abort = (to_self_ref && sr_abort) || any_urgent;
 
   // power state machine
-  // An entry that would keep an urgent unit from starting is abandoned and tried again later.
+  // An entry is abandoned while a refresh is urgent and tried again later. A PDE or PREA that
+  // has not issued is withdrawn from the candidate register, so no refresh waits behind it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= PW_ACTIVE;
@@ -103,11 +109,11 @@ module thb_refresh_power
           if (shutdown) begin
             if (!init_done) begin
               state <= PW_DONE;
-            end else if (all_idle && !units_busy && !urgent_waiting) begin
+            end else if (all_idle && !units_busy && !any_urgent) begin
               state <= PW_CLOSE_WAIT;
               to_self_ref <= 1'b0;
             end
-          end else if (sr_go && !urgent_waiting) begin
+          end else if (sr_go && !any_urgent) begin
             state <= PW_CLOSE_WAIT;
             to_self_ref <= 1'b1;
             by_request <= !sr_idle_reached;
@@ -115,15 +121,16 @@ module thb_refresh_power
             state <= PW_PDE;
           end
         end
+        // A PDE that issues in the cycle a debt rises goes straight on to the PDX.
         PW_PDE: begin
           if (issued) begin
-            state <= PW_POWER_DOWN;
-          end else if (!locked && (!all_idle || any_due || units_want || shutdown)) begin
+            state <= pd_abort ? PW_PDX : PW_POWER_DOWN;
+          end else if (pd_abort) begin
             state <= PW_ACTIVE;
           end
         end
         PW_POWER_DOWN: begin
-          if (!all_idle || any_due || shutdown || sr_go) begin
+          if (!all_idle || any_due_next || shutdown || sr_go) begin
             state <= PW_PDX;
           end
         end
@@ -134,14 +141,14 @@ module thb_refresh_power
         end
         PW_CLOSE_WAIT: begin
           wait_count <= WAIT_WIDTH'(SETTLE_CYCLES);
-          if ((to_self_ref && sr_abort) || urgent_waiting) begin
+          if (close_abort) begin
             state <= PW_ACTIVE;
           end else if (!units_busy) begin
             state <= PW_CLOSE_SETTLE;
           end
         end
         PW_CLOSE_SETTLE: begin
-          if ((to_self_ref && sr_abort) || urgent_waiting) begin
+          if (close_abort) begin
             state <= PW_ACTIVE;
           end else if (wait_count != '0) begin
             wait_count <= wait_count - 1'b1;
@@ -152,14 +159,14 @@ module thb_refresh_power
         PW_PREA0: begin
           if (issued) begin
             state <= PW_PREA1;
-          end else if (((to_self_ref && sr_abort) || urgent_waiting) && !locked) begin
+          end else if (close_abort) begin
             state <= PW_ACTIVE;
           end
         end
         PW_PREA1: begin
           if (issued) begin
             state <= to_self_ref ? PW_FLUSH : PW_DONE;
-          end else if (((to_self_ref && sr_abort) || urgent_waiting) && !locked) begin
+          end else if (close_abort) begin
             state <= PW_ACTIVE;
           end
         end
@@ -224,21 +231,31 @@ module thb_refresh_power
     req_cmd = ROW_NOP;
     req_pc = 1'b0;
     case (state)
-      PW_PDE:   req_cmd = ROW_PDE;
-      PW_PDX:   req_cmd = ROW_PDX;
-      PW_PREA0: req_cmd = ROW_PREA;
-      PW_PREA1: begin
-        req_cmd = ROW_PREA;
-        req_pc  = 1'b1;
+      PW_PDE: begin
+        req_valid = !pd_abort;
+        req_cmd   = ROW_PDE;
       end
-      PW_SRE:   req_cmd = ROW_SRE;
-      PW_SRX:   req_cmd = ROW_SRX;
-      default:  req_valid = 1'b0;
+      PW_PDX:  req_cmd = ROW_PDX;
+      PW_PREA0: begin
+        req_valid = !close_abort;
+        req_cmd   = ROW_PREA;
+      end
+      PW_PREA1: begin
+        req_valid = !close_abort;
+        req_cmd   = ROW_PREA;
+        req_pc    = 1'b1;
+      end
+      PW_SRE:  req_cmd = ROW_SRE;
+      PW_SRX:  req_cmd = ROW_SRX;
+      default: req_valid = 1'b0;
     endcase
   end
 
   assign block_all = state inside {PW_CLOSE_SETTLE, PW_PREA0, PW_PREA1, PW_FLUSH, PW_SRE, PW_DONE};
-  assign allow_units = state inside {PW_ACTIVE, PW_FLUSH};
+  // Refresh may start while a PDX or a self-refresh close waits in the candidate, so the power
+  // command and the refresh settle overlap.
+  assign allow_units = state inside {PW_ACTIVE, PW_PDX, PW_CLOSE_WAIT, PW_CLOSE_SETTLE, PW_PREA0,
+      PW_PREA1, PW_FLUSH};
   assign flush = state == PW_FLUSH;
   assign clear_units = state inside {PW_SELF_REF, PW_SRX};
   assign freeze_units = state == PW_DONE;
