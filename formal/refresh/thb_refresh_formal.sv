@@ -41,7 +41,9 @@ module thb_refresh_formal
   end
 
   // locked registers hold their value, live ones are free in every cycle
+  // REF_EN is held too, because the debt limit is promised only while refresh stays enabled.
   typedef struct packed {
+    logic        enable;
     thb_timing_t timing;
     logic        per_bank;
     logic [3:0]  postpone;
@@ -53,6 +55,7 @@ module thb_refresh_formal
   logic    locked_held;
 
   assign locked = '{
+          enable: rcfg.refresh.enable,
           timing: rcfg.timing,
           per_bank: rcfg.refresh.per_bank,
           postpone: rcfg.refresh.postpone,
