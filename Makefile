@@ -29,19 +29,23 @@ ci: lint elab test mutants
 
 lint: lint-verilator lint-slang
 
+lint-verilator lint-slang: | $(BUILD)/lint
+
+$(BUILD)/lint:
+	mkdir -p $@
+
 lint-verilator:
-	@set -e; for build in $(LINT_BUILDS); do \
-	  name=$${build%%:*}; params=$${build#*:}; \
-	  echo "lint verilator $$name"; \
-	  $(VERILATOR_LINT) $$params -f $(MODEL_F) -f $(RTL_F) syn/thb_syn_top.sv; \
-	done
+	@printf '%s\n' $(LINT_BUILDS) | xargs -P $(JOBS) -I{} bash -c 'build={}; \
+	  $(VERILATOR_LINT) $${build#*:} -f $(MODEL_F) -f $(RTL_F) syn/thb_syn_top.sv > /dev/null 2> $(BUILD)/lint/verilator.$${build%%:*}.log \
+	  && echo "lint verilator $${build%%:*}: clean" \
+	  || { echo "lint verilator $${build%%:*}: failed"; cat $(BUILD)/lint/verilator.$${build%%:*}.log; exit 1; }'
 
 lint-slang:
-	@set -e; for build in $(LINT_BUILDS); do \
-	  name=$${build%%:*}; params=$${build#*:}; \
-	  echo "lint slang $$name"; \
-	  slang --quiet -Werror --top thb_syn_top $${params} -f $(MODEL_F) -f $(RTL_F) syn/thb_syn_top.sv; \
-	done
+	@printf '%s\n' $(LINT_BUILDS) | xargs -P $(JOBS) -I{} bash -c 'build={}; \
+	  slang --quiet -Werror --top thb_syn_top $${build#*:} -f $(MODEL_F) -f $(RTL_F) syn/thb_syn_top.sv \
+	  > $(BUILD)/lint/slang.$${build%%:*}.log 2>&1 \
+	  && echo "lint slang $${build%%:*}: clean" \
+	  || { echo "lint slang $${build%%:*}: failed"; cat $(BUILD)/lint/slang.$${build%%:*}.log; exit 1; }'
 
 elab:
 	@mkdir -p $(BUILD)/elab
