@@ -90,6 +90,7 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="thb")
+    parser.add_argument("--control", type=int, default=None, help="rows in control logic, half by default")
     parser.add_argument("--test-map", required=True, help="file: rtl file prefix and the test that exercises it")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
@@ -114,7 +115,7 @@ def main():
     control, data = candidate_lines(args.files)
     control = [row for row in control if (row[0], row[1]) not in existing]
     data = [row for row in data if (row[0], row[1]) not in existing]
-    half = args.count // 2
+    half = args.count // 2 if args.control is None else args.control
     drawn = [(row, "control") for row in shuf(control, half, args.seed)]
     drawn += [(row, "data") for row in shuf(data, args.count - half, args.seed)]
 
