@@ -89,8 +89,9 @@ Each line is a failing check, a missed target, a weakness found by a probe or a 
   request can still hit before an older aged one unless the older one is the oldest aged request of its queue.
 - Twelve of the 30 mutants survive (`dv/mutants/survivors.txt` gives the reason for each). Seven of them extend a
   loop past the end of an array or feed only an assertion and are equivalent by reasoning, but no equivalence proof
-  was run. The other five need new tests for the age cap, the PRE and column pair in the scheduler, the fairness of
-  the pseudo-channel turn and the oldest-first order.
+  was run. Four need new tests for the age cap, the PRE and column pair in the scheduler, the fairness of the
+  pseudo-channel turn and the oldest-first order. One (m33) is killed by `test_target_act_earliest` but survives its
+  own test. `make mutants` passes while only these listed rows survive.
 - The bounded proofs of `make formal` are shallow: the timing engine to depth 6, the scheduler to depth 9 and the
   front end to depth 12, and none of them closes by induction. The front end proof covers only the at-most-once half
   of "every accepted request returns exactly once". Its bounded-response task (`bound`, not a default task) fails on
