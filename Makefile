@@ -62,6 +62,10 @@ test:
 model:
 	bash model/run.sh $(BUILD)/model
 
+.PHONY: coverage
+coverage:
+	JOBS=$(JOBS) bash dv/coverage/run.sh $(BUILD)/coverage
+
 .PHONY: mutants
 mutants:
 	@mkdir -p $(BUILD)/mutants

@@ -39,7 +39,7 @@ through `include/thb_regs.h`.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make elab` and `make test`. `.ci/run` calls it.
+The test command is `make ci`, which runs `make lint`, `make elab`, `make test` and `make mutants`. `.ci/run` calls it.
 
 | target | what it does |
 | --- | --- |
@@ -48,6 +48,8 @@ The test command is `make ci`, which runs `make lint`, `make elab` and `make tes
 | `make test` | the unit benches and the top-level tests of `dv/tests.txt`, in parallel, with a summary line |
 | `make model` | the Murphi models of the per-line ordering protocol and the selection pipeline (outside CI) |
 | `make formal` | SymbiYosys proofs at 4 banks and 8-entry queues (outside CI) |
+| `make coverage` | line and branch coverage of the RTL in Verilator over the tests and unit benches (outside CI, about 12 minutes) |
+| `make mutants` | the 30 drawn mutants of `dv/mutants/table.tsv`, each run against its test on a copy of the RTL |
 | `make synth` | full-size synthesis for ASAP7 at the slow corner and 425 MHz (outside CI) |
 
 The tool commands and versions are kept in `tools/`, described in `tools/README.rst`.
@@ -67,6 +69,7 @@ The figures below are from the reference timing set of `doc/interface.rst` at th
 | worst setup slack, slow corner, 2,353 ps, unbuffered netlist | -301 ps (52 endpoints) | 0 | `make synth` |
 | slack with the synthesis estimate of layout (wires, clock tree, buffers) | +13 ps | 0 | `make synth` |
 | cells, area, registers | 238,971 cells, 38,447 um2, 37,057 registers, 29 register-file macros | | `make synth` |
+| RTL line and branch coverage, Verilator, merged over builds and instances | 99.0% of lines, 97.7% of branches | 90% | `make coverage` |
 | mutants killed | 18 of 30 | 28 | `make mutants` |
 
 Place and route (`make pnr`), equivalence of the netlist and gate-level simulation have not been run.
@@ -101,4 +104,6 @@ Each line is a failing check, a missed target, a weakness found by a probe or a 
   as soon as the previous REF issues. A request that arrives meanwhile can wait up to about 2 x tRFC (205 to 305
   cycles were seen for a lone write after init, against 18 without refresh). `test_lone_write_latency` therefore runs
   with refresh off. A started pull-in should be dropped when the pseudo-channel stops being idle.
-- Line and branch coverage is not part of CI yet.
+- Line and branch coverage (`make coverage`) is not part of CI, because it takes about 12 minutes. It does not yet
+  reach the power-state abort paths and a shutdown during init, and the test-plan cover points are compiled in but not
+  reported.
