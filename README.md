@@ -72,7 +72,8 @@ The figures below are from the reference timing set of `doc/interface.rst` at th
 | RTL line and branch coverage, Verilator, merged over builds and instances | 99.0% of lines, 97.7% of branches | 90% | `make coverage` |
 | mutants killed | 18 of 30 | 28 | `make mutants` |
 
-Place and route (`make pnr`), equivalence of the netlist and gate-level simulation have not been run.
+Place and route, equivalence of the netlist and gate-level simulation have not been run, and the project has no
+place-and-route target yet.
 
 ## Known issues
 
