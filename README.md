@@ -105,6 +105,9 @@ Each line is a failing check, a missed target, a weakness found by a probe or a 
   as soon as the previous REF issues. A request that arrives meanwhile can wait up to about 2 x tRFC (205 to 305
   cycles were seen for a lone write after init, against 18 without refresh). `test_lone_write_latency` therefore runs
   with refresh off. A started pull-in should be dropped when the pseudo-channel stops being idle.
+- The top-level tests for the four cases that the Murphi models found (DR-15 to DR-18 in `doc/design_review.rst`)
+  are not written yet. The models cover the cases, and the random and ordering tests pass through them without a
+  directed check.
 - Line and branch coverage (`make coverage`) is not part of CI, because it takes about 12 minutes. It does not yet
   reach the power-state abort paths and a shutdown during init, and the test-plan cover points are compiled in but not
   reported.
