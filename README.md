@@ -99,8 +99,10 @@ Each line is a failing check, a missed target, a weakness found by a probe or a 
 - The bounded proofs of `make formal` are shallow: the timing engine to depth 6, the scheduler to depth 9 and the
   front end to depth 12, and none of them closes by induction. The front end proof covers only the at-most-once half
   of "every accepted request returns exactly once". Its bounded-response task (`bound`, not a default task) fails on
-  legal interleaving of IDs, because its bound was not taken from the specification. `make formal` is not in CI,
-  because the jobs take 10 to 20 minutes each.
+  legal interleaving of IDs, because its bound was not taken from the specification. The refresh-debt proof failed
+  at steps 24, 34 and 35 on earlier forms of the refresh manager, each fixed since. With the current RTL and REF_EN
+  held, it found no failure through step 34, and the depth of 40 was not reached in this session. `make formal`
+  is not in CI, because the jobs take 10 to 20 minutes each.
 - A refresh pulled in on an idle pseudo-channel keeps its banks blocked until it issues, and the next pull-in starts
   as soon as the previous REF issues. A request that arrives meanwhile can wait up to about 2 x tRFC (205 to 305
   cycles were seen for a lone write after init, against 18 without refresh). `test_lone_write_latency` therefore runs
