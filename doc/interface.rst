@@ -419,6 +419,27 @@ the next interval ends, so the debt always stays within
 pseudo-channel is refreshed once in each round of NUM_BANKS REFSB commands
 before any bank is refreshed again. The order within a round is free.
 
+A refresh that issues while the debt is at or below zero is a pull-in. Pull-ins
+give way to requests. A request arrives for a pseudo-channel in the cycle after
+the AXI handshake that completes one of its lines, where the address map gives
+the line's pseudo-channel. For a read this is the AR handshake, and for a write
+the W handshake of the last beat that writes into the line. The lines of a
+burst arrive one at a time as the front end splits the burst. The
+pseudo-channel holds the request from its arrival until the request's last
+column command has issued.
+
+* A pull-in starts only while its pseudo-channel holds no request.
+* A pull-in whose REF or REFSB has not issued when a request arrives for its
+  pseudo-channel is withdrawn, together with its PRE or PREA if that has not
+  issued either, and its banks are released at once. Its REF, REFSB, PRE or
+  PREA can still appear on ``phy_req`` up to the third cycle after the
+  handshake, and none appears later while the pseudo-channel holds a request.
+
+A refresh that is due (positive debt) is never withdrawn. It still starts while
+the pseudo-channel holds requests, as long as the banks it refreshes are
+closed, and at urgency as described above. A withdrawn pull-in lowers no debt,
+so the limits above are not affected.
+
 An urgent pseudo-channel's close and refresh go ahead of any refresh work of
 the other pseudo-channel that is not urgent, and two urgent pseudo-channels
 take turns. The time from urgency to the refresh is at most
@@ -982,16 +1003,28 @@ The streaming figure is also reported in all-bank mode, and the idle latency
 to a closed bank, which adds ceil(tRCD/2) cycles, is reported beside the
 open-row figure.
 
-A lone write to a closed bank, with no other traffic and no refresh due or
-running, reaches the PHY within these bounds, counted from the W handshake of
-its beat to the cycle in which ``phy_req`` carries the WR:
+A lone write to a closed bank with no other traffic reaches the PHY within the
+bounds below, counted from the W handshake of its beat to the cycle in which
+``phy_req`` carries the WR. Without refresh the bound holds when no refresh is
+due or running. With refresh enabled it holds when the debt of the write's
+pseudo-channel is at or below zero from the W handshake until the WR, so the
+refresh is neither due nor urgent. The write then waits at most for one pull-in
+that was already on the bus. F is tRFC in all-bank mode and tRFCSB in per-bank
+mode.
 
-=====================================  ===============================
-write                                  bound
-=====================================  ===============================
-full line                              ceil(tRCD/2) + 12 cycles
-partial, ECC mode (RMW read first)     ceil((RL + tRCD)/2) + 20 cycles
-=====================================  ===============================
+=====================================  ===============================  ===================================
+write                                  no refresh due or running        refresh enabled, debt at most zero
+=====================================  ===============================  ===================================
+full line                              ceil(tRCD/2) + 12 cycles         ceil((F + tRCD)/2) + 12 cycles
+partial, ECC mode (RMW read first)     ceil((RL + tRCD)/2) + 20 cycles  ceil((F + RL + tRCD)/2) + 20 cycles
+=====================================  ===============================  ===================================
+
+A lone read to a closed bank under the same refresh conditions gives its first
+RVALID within ceil((F + RL + tRCD)/2) + 10 cycles of its AR handshake. With the
+reference timing set these bounds are 167, 183 and 173 cycles in all-bank mode
+and 86, 102 and 92 cycles in per-bank mode. A positive debt is outside these
+bounds, because due refreshes to closed banks can go ahead of the request, one
+F each, until the debt is back at zero.
 
 Model checking
 --------------
