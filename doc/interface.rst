@@ -420,20 +420,21 @@ pseudo-channel is refreshed once in each round of NUM_BANKS REFSB commands
 before any bank is refreshed again. The order within a round is free.
 
 A refresh that issues while the debt is at or below zero is a pull-in. Pull-ins
-give way to requests. A request arrives for a pseudo-channel in the cycle after
-the AXI handshake that completes one of its lines, where the address map gives
-the line's pseudo-channel. For a read this is the AR handshake, and for a write
-the W handshake of the last beat that writes into the line. The lines of a
-burst arrive one at a time as the front end splits the burst. The
-pseudo-channel holds the request from its arrival until the request's last
-column command has issued.
+give way to requests. A request arrives for a pseudo-channel in the cycle in
+which the front end passes one of its lines to that pseudo-channel's queue. The
+address map gives the line's pseudo-channel, and the lines of a burst arrive
+one at a time as the front end splits the burst. For a lone request the arrival
+is the first cycle after the W handshake of the line's last beat for a write,
+and the second cycle after the AR handshake for a read. The pseudo-channel
+holds the request from its arrival until the request's last column command has
+issued.
 
 * A pull-in starts only while its pseudo-channel holds no request.
 * A pull-in whose REF or REFSB has not issued when a request arrives for its
   pseudo-channel is withdrawn, together with its PRE or PREA if that has not
   issued either, and its banks are released at once. Its REF, REFSB, PRE or
-  PREA can still appear on ``phy_req`` up to the third cycle after the
-  handshake, and none appears later while the pseudo-channel holds a request.
+  PREA can still appear on ``phy_req`` up to the second cycle after the
+  arrival, and none appears later while the pseudo-channel holds a request.
 
 A refresh that is due (positive debt) is never withdrawn. It still starts while
 the pseudo-channel holds requests, as long as the banks it refreshes are
