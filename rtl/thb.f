@@ -9,6 +9,7 @@ rtl/thb_ecc.sv
 rtl/thb_ecc_secded_dec.sv
 rtl/thb_ecc_secded_enc.sv
 rtl/thb_fe_beat.sv
+rtl/thb_fe_burst_queue.sv
 rtl/thb_fe_fifo.sv
 rtl/thb_fe_map.sv
 rtl/thb_fe_rd.sv

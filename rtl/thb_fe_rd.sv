@@ -44,39 +44,37 @@ module thb_fe_rd
     logic [1:0]                resp;
   } burst_t;
 
-  burst_t                              ar_entry;
-  burst_t                              queue_head;
-  burst_t                              head;
-  logic                                head_valid;
-  logic                                head_load;
-  logic                                ar_take;
-  logic                                queue_empty;
-  logic                                queue_full;
+  burst_t                      ar_entry;
+  burst_t                      head;
+  logic                        head_valid;
+  logic                        ar_take;
+  logic                        queue_empty;
+  logic                        queue_full;
   // verilator lint_off UNUSEDSIGNAL
-  // the queue is steered by its full and empty flags alone
-  logic   [$clog2(AR_QUEUE_DEPTH)-1:0] queue_count;
+  // the splitter loads its own registers from the head alone
+  logic                        head_load;
+  burst_t                      next_head;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                pop;
+  logic                        pop;
 
-  logic   [                       7:0] beat;
-  logic   [        AXI_ADDR_WIDTH-1:0] beat_addr;
-  logic   [        AXI_ADDR_WIDTH-1:0] saved_addr;
-  logic   [        AXI_ADDR_WIDTH-1:0] next_addr;
-  logic   [            LINE_BYTES-1:0] lanes;
-  logic   [        ATOMS_PER_LINE-1:0] atoms;
-  logic                                map_pc;
-  logic   [        MAX_BANK_WIDTH-1:0] map_bank;
-  logic   [         MAX_ROW_WIDTH-1:0] map_row;
-  logic   [        LINE_COL_WIDTH-1:0] map_col;
+  logic   [               7:0] beat;
+  logic   [AXI_ADDR_WIDTH-1:0] beat_addr;
+  logic   [AXI_ADDR_WIDTH-1:0] saved_addr;
+  logic   [AXI_ADDR_WIDTH-1:0] next_addr;
+  logic   [    LINE_BYTES-1:0] lanes;
+  logic   [ATOMS_PER_LINE-1:0] atoms;
+  logic                        map_pc;
+  logic   [MAX_BANK_WIDTH-1:0] map_bank;
+  logic   [ MAX_ROW_WIDTH-1:0] map_row;
+  logic   [LINE_COL_WIDTH-1:0] map_col;
 
-  logic                                req_valid;
-  logic                                req_taken;
-  logic                                advance;
+  logic                        req_valid;
+  logic                        req_taken;
+  logic                        advance;
 
   // AR queue, one entry short because the splitter holds a burst
-  assign ar_ready  = live && !queue_full;
-  assign ar_take   = ar_valid && ar_ready;
-  assign head_load = !head_valid || pop;
+  assign ar_ready = live && !queue_full;
+  assign ar_take  = ar_valid && ar_ready;
 
   always_comb begin
     ar_entry.id    = ar_id;
@@ -93,35 +91,23 @@ module thb_fe_rd
     end
   end
 
-  thb_fe_fifo #(
-      .DEPTH  (AR_QUEUE_DEPTH - 1),
+  // the head is the burst being split
+  thb_fe_burst_queue #(
+      .DEPTH  (AR_QUEUE_DEPTH),
       .entry_t(burst_t)
   ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (ar_take && !(head_load && queue_empty)),
-      .push_data(ar_entry),
-      .pop      (head_load && !queue_empty),
-      .head     (queue_head),
-      .empty    (queue_empty),
-      .full     (queue_full),
-      .count    (queue_count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (ar_take),
+      .push_data  (ar_entry),
+      .done       (pop),
+      .head       (head),
+      .head_valid (head_valid),
+      .head_load  (head_load),
+      .next_head  (next_head),
+      .queue_empty(queue_empty),
+      .queue_full (queue_full)
   );
-
-  // burst being split, loaded from the queue or straight from AR
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid <= 1'b0;
-    end else if (head_load) begin
-      head_valid <= !queue_empty || ar_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_load) begin
-      head <= queue_empty ? ar_entry : queue_head;
-    end
-  end
 
   // beat address, lanes and map
   assign beat_addr = (beat == '0) ? head.addr : saved_addr;

@@ -58,62 +58,61 @@ module thb_fe_wr
   } response_t;
 
   // bursts accepted and not yet answered
-  logic      [       BurstCountWidth-1:0] bursts;
-  logic                                   aw_take;
-  logic                                   b_take;
+  logic      [BurstCountWidth-1:0] bursts;
+  logic                            aw_take;
+  logic                            b_take;
 
   // AW queue
-  burst_t                                 aw_entry;
-  burst_t                                 queue_head;
-  burst_t                                 head;
-  logic                                   head_valid;
-  logic                                   head_load;
-  logic                                   head_done;
-  logic                                   aw_empty;
-  logic                                   aw_full;
+  burst_t                          aw_entry;
+  burst_t                          head;
+  logic                            head_valid;
+  logic                            head_load;
+  logic                            head_done;
   // verilator lint_off UNUSEDSIGNAL
-  // both queues are steered by their flags and the burst count alone
-  logic      [$clog2(AW_QUEUE_DEPTH)-1:0] aw_count;
-  logic      [       QueueCountWidth-1:0] b_count;
-  logic                                   b_full;
+  // the AW queue is steered by the burst count and the B queue by its empty flag, and only the
+  // lane fields of the incoming burst are read
+  burst_t                          incoming;
+  logic                            aw_empty;
+  logic                            aw_full;
+  logic      [QueueCountWidth-1:0] b_count;
+  logic                            b_full;
   // verilator lint_on UNUSEDSIGNAL
 
   // W beat
-  logic      [                       7:0] beat;
-  logic      [        AXI_ADDR_WIDTH-1:0] beat_addr;
-  logic      [        AXI_ADDR_WIDTH-1:0] saved_addr;
-  logic      [        AXI_ADDR_WIDTH-1:0] next_addr;
-  logic      [            LINE_BYTES-1:0] beat_lanes;
-  logic      [            LINE_BYTES-1:0] next_lanes;
-  logic      [            LINE_BYTES-1:0] lanes_q;
-  burst_t                                 incoming;
-  logic      [        AXI_ADDR_WIDTH-1:0] lanes_addr;
-  logic      [                       7:0] lanes_len;
-  logic      [                       2:0] lanes_size;
-  logic      [                       1:0] lanes_burst;
+  logic      [                7:0] beat;
+  logic      [ AXI_ADDR_WIDTH-1:0] beat_addr;
+  logic      [ AXI_ADDR_WIDTH-1:0] saved_addr;
+  logic      [ AXI_ADDR_WIDTH-1:0] next_addr;
+  logic      [     LINE_BYTES-1:0] beat_lanes;
+  logic      [     LINE_BYTES-1:0] next_lanes;
+  logic      [     LINE_BYTES-1:0] lanes_q;
+  logic      [ AXI_ADDR_WIDTH-1:0] lanes_addr;
+  logic      [                7:0] lanes_len;
+  logic      [                2:0] lanes_size;
+  logic      [                1:0] lanes_burst;
   // verilator lint_off UNUSEDSIGNAL
   // the lanes instance runs one beat ahead and only its byte lanes are kept
-  logic      [        AXI_ADDR_WIDTH-1:0] lanes_next_addr;
+  logic      [ AXI_ADDR_WIDTH-1:0] lanes_next_addr;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [        AXI_STRB_WIDTH-1:0] strb;
-  logic      [        ATOMS_PER_LINE-1:0] atoms;
-  logic      [        ATOMS_PER_LINE-1:0] full;
-  logic                                   map_pc;
-  logic      [        MAX_BANK_WIDTH-1:0] map_bank;
-  logic      [         MAX_ROW_WIDTH-1:0] map_row;
-  logic      [        LINE_COL_WIDTH-1:0] map_col;
-  logic                                   beat_last;
-  logic                                   beat_local;
-  logic                                   w_take;
+  logic      [ AXI_STRB_WIDTH-1:0] strb;
+  logic      [ ATOMS_PER_LINE-1:0] atoms;
+  logic      [ ATOMS_PER_LINE-1:0] full;
+  logic                            map_pc;
+  logic      [ MAX_BANK_WIDTH-1:0] map_bank;
+  logic      [  MAX_ROW_WIDTH-1:0] map_row;
+  logic      [ LINE_COL_WIDTH-1:0] map_col;
+  logic                            beat_last;
+  logic                            beat_local;
+  logic                            w_take;
 
   // request register
-  logic                                   req_valid;
-  logic                                   req_send;
-  logic                                   req_last;
-  logic                                   req_done;
-  response_t                              req_response;
-  response_t                              b_head;
-  logic                                   b_empty;
+  logic                            req_valid;
+  logic                            req_send;
+  logic                            req_last;
+  logic                            req_done;
+  response_t                       req_response;
+  response_t                       b_head;
+  logic                            b_empty;
 
   // outstanding bursts
   assign aw_take  = aw_valid && aw_ready;
@@ -143,40 +142,25 @@ module thb_fe_wr
     end
   end
 
-  // the W stage holds one burst, the queue the rest
+  // the head is the burst in the W stage
   assign head_done = w_take && beat_last;
-  assign head_load = !head_valid || head_done;
 
-  thb_fe_fifo #(
-      .DEPTH  (AW_QUEUE_DEPTH - 1),
+  thb_fe_burst_queue #(
+      .DEPTH  (AW_QUEUE_DEPTH),
       .entry_t(burst_t)
   ) u_aw_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (aw_take && !(head_load && aw_empty)),
-      .push_data(aw_entry),
-      .pop      (head_load && !aw_empty),
-      .head     (queue_head),
-      .empty    (aw_empty),
-      .full     (aw_full),
-      .count    (aw_count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (aw_take),
+      .push_data  (aw_entry),
+      .done       (head_done),
+      .head       (head),
+      .head_valid (head_valid),
+      .head_load  (head_load),
+      .next_head  (incoming),
+      .queue_empty(aw_empty),
+      .queue_full (aw_full)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid <= 1'b0;
-    end else if (head_load) begin
-      head_valid <= !aw_empty || aw_take;
-    end
-  end
-
-  assign incoming = aw_empty ? aw_entry : queue_head;
-
-  always_ff @(posedge clk) begin
-    if (head_load) begin
-      head <= incoming;
-    end
-  end
 
   // beat address, strobes and map
   assign beat_addr = (beat == '0) ? head.addr : saved_addr;
@@ -324,10 +308,6 @@ module thb_fe_wr
   request_atoms :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid && req_send |-> wr_req.atoms != '0 && (wr_req.full & ~wr_req.atoms) == '0);
-
-  aw_queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    aw_take |-> !aw_full || (head_load && aw_empty));
 
   lanes_of_beat :
   assert property (@(posedge clk) disable iff (!rst_n)

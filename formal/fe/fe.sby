@@ -19,7 +19,7 @@ prove: depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions -D FORMAL -D SYNTHESIS --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
+read_slang --ignore-assertions -D FORMAL -D SYNTHESIS --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
 ~bound: read_verilog -formal thb_axi_fe_check.v
 bound: read_verilog -formal -DFAIR thb_axi_fe_check.v
 prep -top thb_axi_fe_check
@@ -32,6 +32,7 @@ setundef -undriven -anyseq
 ../../rtl/models/fakeregfile_64x64.sv
 ../../rtl/thb_ram_1r1w.sv
 ../../rtl/thb_fe_fifo.sv
+../../rtl/thb_fe_burst_queue.sv
 ../../rtl/thb_fe_beat.sv
 ../../rtl/thb_fe_map.sv
 ../../rtl/thb_fe_rd.sv
