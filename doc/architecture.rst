@@ -225,6 +225,35 @@ the refresh. It also decides power-down and self-refresh entry from the idle
 outputs of the front end, schedulers and command path, and runs the CATTRIP
 shutdown.
 
+A refresh sequence per pseudo-channel (``thb_refresh_pc``) starts at one of
+three conditions: urgency, a positive debt with its banks quiet or the
+scheduler idle, or a pull-in while the scheduler is idle and the debt is above
+``-PULL_IN``. A 4-bit counter per bank marks the bank quiet after 15 closed
+cycles. Without it, a due refresh under a page-miss stream takes each bank in
+the gap between the scheduler's PRE and ACT and stalls the stream for tRFCSB,
+one bank after the other. Every start prefers a quiet bank, then a closed one,
+then any bank still owed in the round. The scheduler's ``idle`` output stands for "holds no request".
+While the debt is at or below zero, a sequence that has not yet issued its
+refresh is dropped as soon as ``idle`` falls. The unit returns to its idle
+state and clears ``ref_block`` in the next cycle, and the arbiter drops the
+unit's PRE, PREA, REF or REFSB from the candidate register in the same cycle,
+as it does when ``REF_EN`` is cleared. A PRE that issues in the cycle of the
+drop stays issued, and only the refresh behind it is dropped. The drop reads
+the scheduler's idle flag and the debt, both from flops, and feeds only the
+load of the candidate register. Due and urgent
+sequences are never dropped.
+
+==========================  ====================================================
+assertion                   rule
+==========================  ====================================================
+pull_in_only_when_idle      a sequence started at a debt of zero or less finds
+                            the scheduler idle
+withdrawn_pull_in_releases  a dropped sequence is idle with no block in the
+                            next cycle
+pull_in_gives_way           no PRE, PREA, REF or REFSB of a pull-in issues once
+                            the scheduler has been busy for two cycles
+==========================  ====================================================
+
 Register file and init sequencer
 --------------------------------
 

@@ -409,9 +409,12 @@ refresh in progress, so software that clears it takes over the refresh
 obligation until it is set again.
 
 The controller issues a refresh to an idle pseudo-channel (REF) or an idle bank
-(REFSB) while the debt is positive. It may issue refreshes early while the debt
-is above ``-PULL_IN``. When the debt reaches ``POSTPONE``, the refresh becomes
-urgent. No new ACT and no first column command of a new line is then issued to
+(REFSB) while the debt is positive. A bank is idle when it is closed and, while
+the pseudo-channel holds requests, has stayed closed for at least 15 cycles,
+because a bank that has just been precharged is usually about to be activated.
+A pseudo-channel is idle when all its banks are. The controller may issue
+refreshes early while the debt is above ``-PULL_IN``. When the debt reaches
+``POSTPONE``, the refresh becomes urgent. No new ACT and no first column command of a new line is then issued to
 the banks concerned, although a line whose first column command has issued
 completes. The banks are closed and the refresh is issued. Every urgent refresh issues before
 the next interval ends, so the debt always stays within
@@ -437,8 +440,8 @@ issued.
   arrival, and none appears later while the pseudo-channel holds a request.
 
 A refresh that is due (positive debt) is never withdrawn. It still starts while
-the pseudo-channel holds requests, as long as the banks it refreshes are
-closed, and at urgency as described above. A withdrawn pull-in lowers no debt,
+the pseudo-channel holds requests, as long as the banks it refreshes are idle,
+and at urgency as described above. A withdrawn pull-in lowers no debt,
 so the limits above are not affected.
 
 An urgent pseudo-channel's close and refresh go ahead of any refresh work of
@@ -1024,7 +1027,7 @@ A lone read to a closed bank under the same refresh conditions gives its first
 RVALID within ceil((F + RL + tRCD)/2) + 10 cycles of its AR handshake. With the
 reference timing set these bounds are 167, 183 and 173 cycles in all-bank mode
 and 86, 102 and 92 cycles in per-bank mode. A positive debt is outside these
-bounds, because due refreshes to closed banks can go ahead of the request, one
+bounds, because due refreshes to idle banks can go ahead of the request, one
 F each, until the debt is back at zero.
 
 Model checking

@@ -72,6 +72,7 @@ module thb_refresh
   logic                                                  last_pc;
 
   logic         [        NUM_PC-1:0]                     unit_busy;
+  logic         [        NUM_PC-1:0]                     unit_withdraw;
   logic         [        NUM_PC-1:0]                     unit_want;
   logic         [        NUM_PC-1:0]                     unit_due;
   logic         [        NUM_PC-1:0]                     unit_due_next;
@@ -99,6 +100,8 @@ module thb_refresh
   logic         [        NUM_PC-1:0]                     debt_kept;
   logic         [        NUM_PC-1:0]                     refresh_open;
   logic         [        NUM_PC-1:0]                     opened_blocked;
+  logic         [        NUM_PC-1:0]                     requests_prev;
+  logic         [        NUM_PC-1:0]                     pull_in_issue;
 
   // shutdown is sticky until reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -182,6 +185,7 @@ module thb_refresh
         .issued     (issued[REQ_PC0+pc]),
         .block      (unit_block[pc]),
         .busy       (unit_busy[pc]),
+        .withdraw   (unit_withdraw[pc]),
         .want       (unit_want[pc]),
         .due        (unit_due[pc]),
         .due_next   (unit_due_next[pc]),
@@ -225,7 +229,8 @@ module thb_refresh
   // candidate for its refresh. A power command that the power manager withdraws leaves the candidate at once.
   assign switch_unit = maint_cand.valid && !maint_issue && owner != REQ_WIDTH'(REQ_POWER) &&
       urgent_request[!maint_cand.pc];
-  assign drop_unit = maint_cand.valid && !maint_issue && owner != REQ_WIDTH'(REQ_POWER) && !run;
+  assign drop_unit = maint_cand.valid && !maint_issue && owner != REQ_WIDTH'(REQ_POWER) &&
+      (!run || unit_withdraw[maint_cand.pc]);
   assign drop_power = maint_cand.valid && !maint_issue && owner == REQ_WIDTH'(REQ_POWER) &&
       !power_valid;
   assign load = !maint_cand.valid || maint_issue || switch_unit || drop_unit || drop_power;
@@ -324,15 +329,17 @@ module thb_refresh
   // assertion helpers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      limit_prev <= '0;
-      block_prev <= '0;
-      held_prev  <= '0;
-      open_prev  <= '0;
+      limit_prev    <= '0;
+      block_prev    <= '0;
+      held_prev     <= '0;
+      open_prev     <= '0;
+      requests_prev <= '0;
     end else begin
-      limit_prev <= limit;
-      block_prev <= ref_block;
-      held_prev  <= ref_block & block_prev;
-      open_prev  <= bank_open;
+      limit_prev    <= limit;
+      block_prev    <= ref_block;
+      held_prev     <= ref_block & block_prev;
+      open_prev     <= bank_open;
+      requests_prev <= ~sched_idle;
     end
   end
 
@@ -350,6 +357,7 @@ module thb_refresh
         maint_cand.cmd inside {ROW_REF, ROW_REFSB};
     assign refresh_open[pc] = ref_offered[pc] && (refresh_banks & bank_open[pc]) != '0;
     assign opened_blocked[pc] = (bank_open[pc] & ~open_prev[pc] & held_prev[pc]) != '0;
+    assign pull_in_issue[pc] = issued[REQ_PC0+pc] && !unit_due[pc];
   end
 
   assign cand_waiting = maint_cand.valid && !maint_issue && !switch_unit && !drop_unit &&
@@ -375,6 +383,11 @@ module thb_refresh
 
     no_activate_when_blocked :
     assert property (@(posedge clk) disable iff (!rst_n) !opened_blocked[pc]);
+
+    // a request seen in the previous cycle has withdrawn any pull-in by now
+    pull_in_gives_way :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pull_in_issue[pc] |-> sched_idle[pc] || !requests_prev[pc]);
   end
 
   no_command_after_shutdown :

@@ -24,6 +24,7 @@ module thb_refresh_pc
     input  logic                              issued,
     output logic         [     NUM_BANKS-1:0] block,
     output logic                              busy,
+    output logic                              withdraw,
     output logic                              want,
     output logic                              due,
     output logic                              due_next,
@@ -34,6 +35,7 @@ module thb_refresh_pc
   localparam int unsigned BANK_WIDTH = $clog2(NUM_BANKS);
   localparam int unsigned SETTLE_WIDTH = TIMING_WIDTH;
   localparam int unsigned REQUEST_WIDTH = $bits(thb_row_cmd_e) + MAX_BANK_WIDTH;
+  localparam int unsigned QUIET_WIDTH = 4;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -42,32 +44,38 @@ module thb_refresh_pc
     ST_REFRESH
   } state_e;
 
-  state_e                            state;
-  logic         [INTERVAL_WIDTH-1:0] count;
-  logic                              tick;
-  logic         [INTERVAL_WIDTH-1:0] count_next;
-  logic                              refreshed;
-  logic                              per_bank_q;
-  logic         [    BANK_WIDTH-1:0] target;
-  logic         [     NUM_BANKS-1:0] round_done;
-  logic         [     NUM_BANKS-1:0] pending_banks;
-  logic         [     NUM_BANKS-1:0] closed_pending;
-  logic         [    BANK_WIDTH-1:0] closed_pick;
-  logic         [    BANK_WIDTH-1:0] any_pick;
-  logic                              closed_found;
-  logic         [    BANK_WIDTH-1:0] start_target;
-  logic                              targets_closed;
-  logic                              pull_ok;
-  logic                              start;
-  logic         [  SETTLE_WIDTH-1:0] settle;
-  logic                              target_open;
-  logic                              req_valid;
-  thb_row_cmd_e                      req_cmd;
-  logic         [MAX_BANK_WIDTH-1:0] req_bank;
-  logic                              request_waiting;
-  logic         [ REQUEST_WIDTH-1:0] request_prev;
-  logic                              raise;
-  logic                              lower;
+  state_e                                             state;
+  logic         [INTERVAL_WIDTH-1:0]                  count;
+  logic                                               tick;
+  logic         [INTERVAL_WIDTH-1:0]                  count_next;
+  logic                                               refreshed;
+  logic                                               per_bank_q;
+  logic         [    BANK_WIDTH-1:0]                  target;
+  logic         [     NUM_BANKS-1:0]                  round_done;
+  logic         [     NUM_BANKS-1:0]                  pending_banks;
+  logic         [     NUM_BANKS-1:0]                  closed_pending;
+  logic         [    BANK_WIDTH-1:0]                  closed_pick;
+  logic         [    BANK_WIDTH-1:0]                  any_pick;
+  logic                                               closed_found;
+  logic         [     NUM_BANKS-1:0][QUIET_WIDTH-1:0] closed_cycles;
+  logic         [     NUM_BANKS-1:0]                  quiet;
+  logic         [     NUM_BANKS-1:0]                  quiet_pending;
+  logic         [    BANK_WIDTH-1:0]                  quiet_pick;
+  logic                                               quiet_found;
+  logic                                               targets_quiet;
+  logic         [    BANK_WIDTH-1:0]                  start_target;
+  logic                                               targets_closed;
+  logic                                               pull_ok;
+  logic                                               start;
+  logic         [  SETTLE_WIDTH-1:0]                  settle;
+  logic                                               target_open;
+  logic                                               req_valid;
+  thb_row_cmd_e                                       req_cmd;
+  logic         [MAX_BANK_WIDTH-1:0]                  req_bank;
+  logic                                               request_waiting;
+  logic         [ REQUEST_WIDTH-1:0]                  request_prev;
+  logic                                               raise;
+  logic                                               lower;
 
   // interval timer
   assign count_next = count + INTERVAL_WIDTH'(NUM_SLOTS);
@@ -103,18 +111,48 @@ module thb_refresh_pc
   assign urgent = debt >= limit;
   assign pull_ok = debt > -pull_in;
 
+  // A bank counts as quiet once it has stayed closed for 2^QUIET_WIDTH - 1 cycles. A due refresh
+  // waits for quiet banks while requests are queued, because a bank that has only just been
+  // precharged is usually about to be activated for a row miss.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_cycles <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (bank_open[bank]) begin
+          closed_cycles[bank] <= '0;
+        end else if (!quiet[bank]) begin
+          closed_cycles[bank] <= closed_cycles[bank] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      quiet[bank] = closed_cycles[bank] == '1;
+    end
+  end
+
   // per-bank round
-  assign pending_banks = ~round_done;
+  assign pending_banks  = ~round_done;
   assign closed_pending = pending_banks & ~bank_open;
+  assign quiet_pending  = pending_banks & quiet;
 
   always_comb begin
     closed_found = 1'b0;
     closed_pick = '0;
+    quiet_found = 1'b0;
+    quiet_pick = '0;
     any_pick = '0;
     for (int bank = NUM_BANKS - 1; bank >= 0; bank--) begin
       if (closed_pending[bank]) begin
         closed_found = 1'b1;
         closed_pick  = BANK_WIDTH'(bank);
+      end
+      if (quiet_pending[bank]) begin
+        quiet_found = 1'b1;
+        quiet_pick  = BANK_WIDTH'(bank);
       end
       if (pending_banks[bank]) begin
         any_pick = BANK_WIDTH'(bank);
@@ -122,8 +160,18 @@ module thb_refresh_pc
     end
   end
 
-  assign start_target   = closed_found ? closed_pick : any_pick;
+  always_comb begin
+    if (quiet_found) begin
+      start_target = quiet_pick;
+    end else if (closed_found) begin
+      start_target = closed_pick;
+    end else begin
+      start_target = any_pick;
+    end
+  end
+
   assign targets_closed = per_bank ? closed_found : (bank_open == '0);
+  assign targets_quiet  = per_bank ? quiet_found : (quiet == '1);
 
   // start condition
   always_comb begin
@@ -132,7 +180,7 @@ module thb_refresh_pc
       if (flush) begin
         want = due;
       end else begin
-        want = urgent || (due && (targets_closed || sched_idle)) ||
+        want = urgent || (due && (targets_quiet || sched_idle)) ||
             (pull_enable && pull_ok && sched_idle && targets_closed);
       end
     end
@@ -140,6 +188,10 @@ module thb_refresh_pc
 
   assign start = want && allow;
   assign busy = state != ST_IDLE;
+
+  // A pull-in gives way to a request, unless its REF issues in this cycle. A PRE that issues in
+  // this cycle is kept, and only the refresh behind it is dropped.
+  assign withdraw = busy && run && !due && !sched_idle && !refreshed;
   assign target_open = per_bank_q ? bank_open[target] : (bank_open != '0);
 
   // The close waits tCCD plus two cycles after the banks are blocked. A line whose first column
@@ -153,7 +205,7 @@ module thb_refresh_pc
       target <= '0;
       settle <= '0;
       block <= '0;
-    end else if (state != ST_IDLE && !run) begin
+    end else if (state != ST_IDLE && (!run || withdraw)) begin
       state <= ST_IDLE;
       block <= '0;
     end else begin
@@ -226,10 +278,10 @@ module thb_refresh_pc
   // The refresh that follows a PRE is shown in the cycle the PRE issues, so the arbiter can load it
   // at once instead of leaving a gap that the other pseudo-channel could fill.
   always_comb begin
-    next_valid = req_valid && !issued;
+    next_valid = req_valid && !issued && !withdraw;
     next_cmd   = req_cmd;
     next_bank  = req_bank;
-    if (state == ST_CLOSE && issued) begin
+    if (state == ST_CLOSE && issued && !withdraw) begin
       next_valid = 1'b1;
       next_cmd   = per_bank_q ? ROW_REFSB : ROW_REF;
     end
@@ -241,7 +293,7 @@ module thb_refresh_pc
       request_waiting <= 1'b0;
       request_prev <= '0;
     end else begin
-      request_waiting <= req_valid && !issued;
+      request_waiting <= req_valid && !issued && !withdraw;
       request_prev <= {req_cmd, req_bank};
     end
   end
@@ -262,6 +314,12 @@ module thb_refresh_pc
 
   block_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> block != '0);
+
+  pull_in_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start && !due |-> sched_idle);
+
+  withdrawn_pull_in_releases :
+  assert property (@(posedge clk) disable iff (!rst_n) withdraw |=> !busy && block == '0);
 `endif
 
 endmodule
