@@ -606,6 +606,113 @@ that write's data has not yet reached the DRAM. A line's column commands issue
 on consecutive column turns of its pseudo-channel, with no command of another
 request between them.
 
+Selection order
+~~~~~~~~~~~~~~~
+
+Each pseudo-channel is scheduled on its own, and the rules in this section
+compare requests of one pseudo-channel. A request is one line: one line of a
+read burst, or one W beat with a strobe set. A forwarded read is not a request
+here.
+
+A request enters the scheduler in its entry cycle E. Reads of a pseudo-channel
+enter in AR handshake order, the lines of a burst in beat order, and writes
+enter in W handshake order. An AXI port sees the entry cycle only within
+bounds: a read line enters at least 2 cycles after its AR handshake and a write
+at least 1 cycle after its W handshake, later when its path is backed up.
+Request A is older than request B when A entered in an earlier cycle, or in the
+same cycle as a read with B a write. Between two reads, and between two writes,
+the handshake order therefore decides. Between a read and a write it is known
+at the ports only when both paths are idle, as in a directed test.
+
+Column commands to open rows are chosen oldest first. For reads this is
+observable as follows. A read is ready in cycle t when all of these hold:
+
+* Its row is open in its bank, given the commands carried on ``phy_req`` up to
+  and including cycle t, and the ACT that opened it was carried at least tRCD
+  slots earlier.
+* Every earlier request to its line has issued its last column command.
+* No refresh of its pseudo-channel is urgent.
+* Its bank is not owned by an older aged request (see `Age cap`_).
+
+Let A be older than B, both reads of one pseudo-channel. If A is ready in every
+cycle from t - P to t and the first column command of B is carried in cycle t,
+then the first column command of A was carried in an earlier cycle, with
+
+P = 6 + ceil(max(tRCD, tRTW, WL + 2 + tWTR) / 2) cycles
+
+(13 cycles with the reference timing set). P covers the selection pipeline and
+the longest time a chosen column command waits in its candidate register for
+the timing rules. Writes are loaded into the staging registers oldest first,
+among the writes whose earlier requests to the line have all issued, and the
+writes that hold a staging register issue oldest first among those that are
+ready. The read and write modes decide between reads and writes.
+
+Row commands serve the oldest requests. The ACT is offered for the oldest
+request whose bank is closed and whose bank rules (tRP, tRC and the refresh
+times) allow an ACT within two cycles, and it opens that request's row. The
+offer is kept while only tRRD, tRREFD, tFAW or the row bus hold it back, so it
+issues in the first slot the rules allow. The PRE is offered for the oldest
+request whose bank is open to another row, when no ready request hits that row
+and no column command to the bank has been chosen. For two reads A older than
+B that need ACTs, if A's bank has allowed an ACT by its bank rules in every
+cycle from t - P - ceil(tFAW / 2) to t and B's ACT is carried in cycle t, then
+an ACT to A's bank was carried in an earlier cycle of that window, unless A's
+bank is owned by an older aged request.
+
+The following are free: the order between reads and writes within the mode
+rules, the order between the two pseudo-channels, the placement of a row and
+a column command in a slot, the order of a PRE against an ACT of another bank
+and the choice of auto-precharge within the page policy.
+
+Age cap
+~~~~~~~
+
+A request is aged from cycle E + ``AGE_CAP``. Every request ages at the same
+rate, so the aged requests are always the oldest ones, and a bank that holds an
+aged request has an aged request as its oldest. That oldest request owns the
+bank. Until it has issued its last column command, no other request of the
+pseudo-channel issues an ACT, a PRE or a first column command to the bank. Two
+kinds of command are exempt:
+
+* The second column command of a line whose first command has issued. It
+  always follows on the next column turn.
+* The commands of a write that holds a staging register. A write is loaded
+  into a staging register only while no older aged request owns its bank, so
+  the exempt writes are those loaded before the bank was owned. They are at
+  most one per staging register of the pseudo-channel (two), and each entered
+  before cycle E + ``AGE_CAP`` + 8 of the owner.
+
+When the owner has issued its last column command, the next oldest request of
+the bank owns it if it is aged. Apart from the exempt writes, an ACT to an
+owned bank therefore opens the owner's row, and a PRE to it closes a row that
+the owner does not hit. The rule holds for every command carried on
+``phy_req`` from cycle E + ``AGE_CAP`` + 8 of the owner on, and assumes that
+``AGE_CAP`` is not changed while the owner waits. The PRE, PREA and refresh
+commands of the refresh manager are not bound by it.
+
+Aged requests in different banks do not order each other, but the mode follows
+the oldest aged request (see `Other resources`_). An aged request that is the
+oldest of its pseudo-channel issues its first column command within a bound.
+Let R become aged in cycle a while every request of its pseudo-channel that
+entered before it has issued its last column command, with ``CTRL.REF_EN`` at
+0. The first column command of R is then carried on ``phy_req`` no later than
+cycle a + L, with
+
+=====================================  ===================================================
+request                                L in cycles
+=====================================  ===================================================
+read                                   16 + ceil((X + 2Y + tRP + tRCD + 2 tFAW) / 2)
+write                                  the read bound + 16 + ceil((2Y + tRP + tRCD + tFAW
+                                       + RL + WL) / 2)
+=====================================  ===================================================
+
+where X = max(tRTW, WL + 2 + tWTR) is the turn of the column bus and
+Y = max(tRAS, tCCD + max(tRTP, WL + 2 + tWR)) the time to close a bank. With the
+reference timing set the bounds are 83 cycles for a read and 160 for a write.
+The write term covers the staging registers held by younger writes and, in ECC
+mode, their RMW reads. With refresh enabled, each REF or REFSB of the
+pseudo-channel in the interval adds U slots (see `Refresh`_).
+
 Other resources
 ~~~~~~~~~~~~~~~
 
@@ -855,7 +962,7 @@ Scheduler
 register  bits    field     reset  meaning
 ========  ======  ========  =====  ===============================================================
 SCHED0    1:0     PAGE      0      page policy (0 open, 1 closed, 2 adaptive, 3 acts as open)
-SCHED0    31:16   AGE_CAP   256    age in cycles past which a request is aged
+SCHED0    31:16   AGE_CAP   256    age in cycles at which a request is aged (see `Age cap`_)
 SCHED1    6:0     WR_HIGH   12     write queue level that enters write mode
 SCHED1    14:8    WR_LOW    4      write queue level that may leave write mode
 SCHED1    21:16   WDB_HIGH  24     write data buffer level that enters write mode
