@@ -289,6 +289,16 @@ outstanding is dropped, counted in ``PHY_ERR`` and raises the PHY_ERR interrupt.
 In ECC mode the DM bits of read data carry the stored check bits, and in
 non-ECC mode they are ignored.
 
+The controller holds the tags of at most 32 outstanding reads per
+pseudo-channel and issues a read only while its pseudo-channel has a free tag.
+A read issued in slot s of cycle n holds its tag from cycle n + 1 through the
+cycle after the one whose ``rdata`` carries its slot word 1, which is
+floor((RL + s + 3)/2) + 1 cycles. Reads therefore issue at the full rate of one
+per cycle on each pseudo-channel for every RL up to 57. For a larger RL a
+pseudo-channel issues at most 32 reads in any floor((RL + 3)/2) + 2 consecutive
+cycles, for example 32 in 131 cycles at RL = 255, and the data returned stays
+correct.
+
 Status and reports
 ~~~~~~~~~~~~~~~~~~
 
@@ -388,6 +398,32 @@ slot 0 of the same cycle, on either bus. Because every distance in the table is
 at least 2, any two related commands are never placed in slot 0 and slot 1 of
 one cycle, and the same holds across the boundary between slot 1 of one cycle
 and slot 0 of the next.
+
+Pseudo-channel turns
+~~~~~~~~~~~~~~~~~~~~
+
+When the commands of both pseudo-channels could take the same slot, the
+pseudo-channel that holds the turn of that bus is placed first. Each bus has
+its own turn, and both start at PC0 after reset. A pseudo-channel takes the
+turn when its scheduler offered a command that the rules allowed in a slot of
+the cycle and that was not placed, while a command of the other pseudo-channel
+was placed. On the row bus only ACTs count for this, and on the column bus RD,
+RDA, WR and WRA. The turns bound the difference between the pseudo-channels as
+follows, counted on ``phy_req`` over any window of consecutive cycles in which
+refresh is disabled, no init or power command is placed and the stated
+condition holds in every cycle:
+
+=========================================================  ===============================================
+condition in every cycle of the window                     bound
+=========================================================  ===============================================
+each scheduler offers a RD, RDA, WR or WRA that the rules  the numbers of RD, RDA, WR and WRA of PC0 and
+allow in at least one slot of the cycle                    of PC1 differ by at most 1
+each scheduler offers an ACT that the rules allow in at    the numbers of ACTs of PC0 and of PC1 differ by
+least one slot of the cycle                                at most 1
+=========================================================  ===============================================
+
+Under the ACT condition exactly one ACT is placed in every cycle, and the
+pseudo-channels alternate.
 
 Refresh
 -------
