@@ -243,16 +243,18 @@ the scheduler's idle flag and the debt, both from flops, and feeds only the
 load of the candidate register. Due and urgent
 sequences are never dropped.
 
-==========================  ====================================================
-assertion                   rule
-==========================  ====================================================
-pull_in_only_when_idle      a sequence started at a debt of zero or less finds
-                            the scheduler idle
-withdrawn_pull_in_releases  a dropped sequence is idle with no block in the
-                            next cycle
-pull_in_gives_way           no PRE, PREA, REF or REFSB of a pull-in issues once
-                            the scheduler has been busy for two cycles
-==========================  ====================================================
+=============================  ====================================================
+assertion                      rule
+=============================  ====================================================
+pull_in_only_when_idle         a sequence started at a debt of zero or less finds
+                               the scheduler idle
+due_under_load_on_quiet_banks  a due sequence that is not urgent starts with the
+                               scheduler busy only on quiet banks
+withdrawn_pull_in_releases     a dropped sequence is idle with no block in the
+                               next cycle
+pull_in_gives_way              no PRE, PREA, REF or REFSB of a pull-in issues once
+                               the scheduler has been busy for two cycles
+=============================  ====================================================
 
 Register file and init sequencer
 --------------------------------

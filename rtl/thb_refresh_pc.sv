@@ -318,6 +318,10 @@ module thb_refresh_pc
   pull_in_only_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start && !due |-> sched_idle);
 
+  due_under_load_on_quiet_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && !urgent && !flush && !sched_idle |-> targets_quiet);
+
   withdrawn_pull_in_releases :
   assert property (@(posedge clk) disable iff (!rst_n) withdraw |=> !busy && block == '0);
 `endif
