@@ -459,14 +459,11 @@ pseudo-channel is refreshed once in each round of NUM_BANKS REFSB commands
 before any bank is refreshed again. The order within a round is free.
 
 A refresh that issues while the debt is at or below zero is a pull-in. Pull-ins
-give way to requests. A request arrives for a pseudo-channel in the cycle in
-which the front end passes one of its lines to that pseudo-channel's queue. The
-address map gives the line's pseudo-channel, and the lines of a burst arrive
-one at a time as the front end splits the burst. For a lone request the arrival
-is the first cycle after the W handshake of the line's last beat for a write,
-and the second cycle after the AR handshake for a read. The pseudo-channel
-holds the request from its arrival until the request's last column command has
-issued.
+give way to requests. A request arrives for its pseudo-channel in its entry
+cycle E (see `Selection order`_), which for a lone request is the second cycle
+after the AR handshake of a read and the first cycle after the W handshake of a
+write. The pseudo-channel holds the request from its arrival until the
+request's last column command has issued.
 
 * A pull-in starts only while its pseudo-channel holds no request.
 * A pull-in whose REF or REFSB has not issued when a request arrives for its
