@@ -112,9 +112,20 @@ Selection
 Selection is FR-FCFS in two registered stages, a ready stage and a pick stage,
 in front of three candidate registers (column, ACT and PRE). The priority is:
 
-#. A request older than ``AGE_CAP`` cycles.
+#. In a bank that holds a request older than ``AGE_CAP`` cycles, the oldest
+   request of the bank.
 #. Column commands to open rows, oldest first.
 #. The ACT and PRE that the oldest waiting requests need.
+
+Age is kept as an order, not compared as a count. Each queue has an age matrix
+over its entries, and a cross matrix of QUEUE_DEPTH x QUEUE_DEPTH flops records
+for every read and write entry which of the two entered first. It is written
+only at insertion, where a new read is marked younger than every write in the
+queue and a new write younger than every read, the read of a same-cycle pair
+included. A pick therefore takes one oldest request over both queues. An entry
+wins when no requesting entry of its own queue is older (the age matrix) and no
+requesting entry of the other queue is older (the cross matrix), so exactly one
+entry wins and the two queues need no age compare after their picks.
 
 The pick skips entries that already sit in a candidate register or issued in
 the previous cycle. A candidate register loads the next pick at the edge that
@@ -160,16 +171,48 @@ request whose chain predecessor has issued. The mode is then held until that
 request and a batch of at least 4 column commands have issued. RMW reads issue
 in either mode.
 
-Once a request passes the age cap, no younger request may open a row or issue
-a hit in its bank until it has issued. Writes that hold a staging register and
-the second command of a line already started are exempt.
+Age cap
+~~~~~~~
+
+Every entry counts its age from insertion, so the aged entries are always the
+oldest ones, and a bank with an aged entry has an aged entry as its oldest. That
+entry owns the bank. Every other request of the bank is blocked for ACT, PRE
+and its first column command until the owner has issued its last column
+command. Writes that hold a staging register and the second command of a line
+already started are exempt.
+
+The rule is evaluated from registered state in three steps:
+
+==================  ===============================================================
+step                contents
+==================  ===============================================================
+bank order          per entry, whether an older live entry of either queue shares its
+                    bank (age or cross matrix and a bank compare), registered. A new
+                    entry counts as not first until it has been compared.
+aged banks          per bank, whether it holds an aged entry, registered
+block               not first and in an aged bank, used by the ready stage and
+                    registered per entry for the candidate registers
+==================  ===============================================================
+
+A candidate register that holds a blocked request drops it, and its output is
+masked in the same cycle, unless the column command is the second one of a
+started line. Staging skips blocked writes. A blocked request counts as unable
+to issue in the mode conditions above, so it neither triggers nor keeps a mode,
+and it is not taken as the target of a hold. A hold whose target comes to be
+blocked, because an older request of its bank has become free to issue, is
+given up, and the next hold goes to the oldest aged request that can issue,
+which is always the owner of its bank. The owner's aged flag is set in cycle
+E + ``AGE_CAP`` + 2, with E the cycle in which the owner entered, and a blocked
+request can then issue for two more cycles, so its last command reaches
+``phy_req`` no later than cycle E + ``AGE_CAP`` + 4.
 
 Write staging
 ~~~~~~~~~~~~~
 
 Each pseudo-channel has two staging registers in the command path. The
 scheduler loads an idle one for the oldest write whose chain predecessor has
-issued, and never loads the same register in two consecutive cycles. In ECC
+issued and whose bank has no older aged request, and never loads the same
+register in two consecutive cycles. In ECC
 mode the atoms that are not full are merge atoms. For each, an RMW read (a RD
 tagged with the staging register) is offered. A WR is offered only when its
 staging register is ready. Staging never waits for a write that cannot issue,

@@ -23,6 +23,7 @@ rtl/thb_refresh_power.sv
 rtl/thb_regs.sv
 rtl/thb_sched.sv
 rtl/thb_sched_oldest.sv
+rtl/thb_sched_cross.sv
 rtl/thb_sched_queue.sv
 rtl/thb_timing.sv
 rtl/thb_timing_bank.sv

@@ -67,6 +67,8 @@ module thb_sched
 
   typedef struct packed {
     logic          valid;
+    logic          write;
+    logic [QW-1:0] index;
     logic [BW-1:0] bank;
     logic [RW-1:0] row;
   } row_t;
@@ -77,11 +79,6 @@ module thb_sched
   row_t                                          pre_q;
   logic                                          pre_fresh_q;
   logic                                          inserted_last_q;
-  logic          [               NB-1:0]         target_bank_q;
-  logic                                          rd_target_valid_q;
-  logic          [               QW-1:0]         rd_target_index_q;
-  logic                                          wr_target_valid_q;
-  logic          [               QW-1:0]         wr_target_index_q;
   thb_stg_load_t                                 stg_load_q;
   logic          [QUEUE_COUNT_WIDTH-1:0]         rd_count_q;
   logic          [QUEUE_COUNT_WIDTH-1:0]         wr_count_q;
@@ -136,7 +133,6 @@ module thb_sched
   logic          [   ATOMS_PER_LINE-1:0]         rdq_col_left;
   logic          [               SW-1:0]         rdq_col_slot;
   logic                                          rdq_col_precharge_ok;
-  logic          [        AGE_WIDTH-1:0]         rdq_col_age;
   logic                                          wrq_col_any;
   logic          [               QW-1:0]         wrq_col_index;
   logic          [               BW-1:0]         wrq_col_bank;
@@ -147,21 +143,20 @@ module thb_sched
   logic          [    WDB_IDX_WIDTH-1:0]         wrq_col_slot;
   logic          [  STAGE_IDX_WIDTH-1:0]         wrq_col_stage;
   logic                                          wrq_col_precharge_ok;
-  logic          [        AGE_WIDTH-1:0]         wrq_col_age;
   logic                                          rdq_act_any;
+  logic          [               QW-1:0]         rdq_act_index;
   logic          [               BW-1:0]         rdq_act_bank;
   logic          [               RW-1:0]         rdq_act_row;
-  logic          [        AGE_WIDTH-1:0]         rdq_act_age;
   logic                                          wrq_act_any;
+  logic          [               QW-1:0]         wrq_act_index;
   logic          [               BW-1:0]         wrq_act_bank;
   logic          [               RW-1:0]         wrq_act_row;
-  logic          [        AGE_WIDTH-1:0]         wrq_act_age;
   logic                                          rdq_pre_any;
+  logic          [               QW-1:0]         rdq_pre_index;
   logic          [               BW-1:0]         rdq_pre_bank;
-  logic          [        AGE_WIDTH-1:0]         rdq_pre_age;
   logic                                          wrq_pre_any;
+  logic          [               QW-1:0]         wrq_pre_index;
   logic          [               BW-1:0]         wrq_pre_bank;
-  logic          [        AGE_WIDTH-1:0]         wrq_pre_age;
   logic                                          stg_any;
   logic          [               QW-1:0]         stg_index;
   logic          [               BW-1:0]         stg_bank;
@@ -173,21 +168,38 @@ module thb_sched
   logic                                          rdq_aged_any;
   logic          [               QW-1:0]         rdq_aged_index;
   logic          [        AGE_WIDTH-1:0]         rdq_aged_age;
-  logic          [               BW-1:0]         rdq_aged_bank;
-  logic                                          rdq_aged_hit;
   logic                                          wrq_aged_any;
   logic          [               QW-1:0]         wrq_aged_index;
   logic          [        AGE_WIDTH-1:0]         wrq_aged_age;
-  logic          [               BW-1:0]         wrq_aged_bank;
-  logic                                          wrq_aged_hit;
-  logic          [               NB-1:0]         target_bank;
   logic                                          rdq_chain_free;
   logic                                          wrq_chain_free;
   logic                                          rdq_empty;
   logic                                          wrq_empty;
 
+  // order across the two queues
+  logic          [               QD-1:0]         rdq_live;
+  logic          [               QD-1:0]         wrq_live;
+  logic          [               QD-1:0][BW-1:0] rdq_bank;
+  logic          [               QD-1:0][BW-1:0] wrq_bank;
+  logic          [               QD-1:0]         rdq_blocked;
+  logic          [               QD-1:0]         wrq_blocked;
+  logic          [               QD-1:0]         rdq_later;
+  logic          [               QD-1:0]         wrq_later;
+  logic          [               QD-1:0]         rdq_col_request;
+  logic          [               QD-1:0]         wrq_col_request;
+  logic          [               QD-1:0]         rdq_act_request;
+  logic          [               QD-1:0]         wrq_act_request;
+  logic          [               QD-1:0]         rdq_pre_request;
+  logic          [               QD-1:0]         wrq_pre_request;
+  logic          [               QD-1:0]         rdq_col_outside;
+  logic          [               QD-1:0]         wrq_col_outside;
+  logic          [               QD-1:0]         rdq_act_outside;
+  logic          [               QD-1:0]         wrq_act_outside;
+  logic          [               QD-1:0]         rdq_pre_outside;
+  logic          [               QD-1:0]         wrq_pre_outside;
+
   // queue outputs left open
-  logic          [               QW-1:0]         wr_alloc_unused;
+  logic          [               QW-1:0]         wr_alloc;
   logic          [   ATOMS_PER_LINE-1:0]         rdq_match_full_unused;
   logic          [               SW-1:0]         rdq_match_slot_unused;
   logic          [   ATOMS_PER_LINE-1:0]         rdq_col_rmw_unused;
@@ -296,12 +308,6 @@ module thb_sched
   assign pre_need_bank = rdq_need_part | wrq_need_part;
 
   always_comb begin
-    target_bank = '0;
-    if (rdq_aged_any && !rdq_aged_hit) target_bank[rdq_aged_bank] = 1'b1;
-    if (wrq_aged_any && !wrq_aged_hit) target_bank[wrq_aged_bank] = 1'b1;
-  end
-
-  always_comb begin
     col_bank_block = '0;
     act_bank_block = '0;
     pre_bank_block = '0;
@@ -384,9 +390,7 @@ module thb_sched
       .keep_bank       (keep_bank_q),
       .two_hit_bank    (two_hit_bank),
       .aged_bank       (aged_bank_q),
-      .target_bank     (target_bank_q),
-      .target_valid    (rd_target_valid_q),
-      .target_index    (rd_target_index_q),
+      .cross_later     (rdq_later),
       .hit_part        (rdq_hit_part),
       .two_hit_part    (rdq_two_part),
       .keep_part       (rdq_keep_part),
@@ -399,6 +403,15 @@ module thb_sched
       .col_bank_block  (col_bank_block),
       .act_bank_block  (act_bank_block),
       .pre_bank_block  (pre_bank_block),
+      .col_outside     (rdq_col_outside),
+      .act_outside     (rdq_act_outside),
+      .pre_outside     (rdq_pre_outside),
+      .live            (rdq_live),
+      .entry_bank      (rdq_bank),
+      .blocked         (rdq_blocked),
+      .col_request     (rdq_col_request),
+      .act_request     (rdq_act_request),
+      .pre_request     (rdq_pre_request),
       .col_any         (rdq_col_any),
       .col_index       (rdq_col_index),
       .col_bank        (rdq_col_bank),
@@ -409,14 +422,13 @@ module thb_sched
       .col_slot        (rdq_col_slot),
       .col_stage       (rdq_col_stage_unused),
       .col_precharge_ok(rdq_col_precharge_ok),
-      .col_age         (rdq_col_age),
       .act_any         (rdq_act_any),
+      .act_index       (rdq_act_index),
       .act_pick_bank   (rdq_act_bank),
       .act_pick_row    (rdq_act_row),
-      .act_age         (rdq_act_age),
       .pre_any         (rdq_pre_any),
+      .pre_index       (rdq_pre_index),
       .pre_pick_bank   (rdq_pre_bank),
-      .pre_age         (rdq_pre_age),
       .stg_any         (rdq_stg_any_unused),
       .stg_index       (rdq_stg_index_unused),
       .stg_bank        (rdq_stg_bank_unused),
@@ -428,8 +440,6 @@ module thb_sched
       .aged_any        (rdq_aged_any),
       .aged_index      (rdq_aged_index),
       .aged_age        (rdq_aged_age),
-      .aged_pick_bank  (rdq_aged_bank),
-      .aged_pick_hit   (rdq_aged_hit),
       .chain_free_any  (rdq_chain_free),
       .empty           (rdq_empty)
   );
@@ -455,7 +465,7 @@ module thb_sched
       .ins_pred_write  (wr_pred_write),
       .ins_pred_index  (wr_pred_index),
       .ins_row_hit     (wr_row_hit),
-      .alloc_index     (wr_alloc_unused),
+      .alloc_index     (wr_alloc),
       .cam_bank        ({wr_bank, rd_bank}),
       .cam_row         ({wr_row, rd_row}),
       .cam_col         ({wr_req.col, rd_req.col}),
@@ -484,9 +494,7 @@ module thb_sched
       .keep_bank       (keep_bank_q),
       .two_hit_bank    (two_hit_bank),
       .aged_bank       (aged_bank_q),
-      .target_bank     (target_bank_q),
-      .target_valid    (wr_target_valid_q),
-      .target_index    (wr_target_index_q),
+      .cross_later     (wrq_later),
       .hit_part        (wrq_hit_part),
       .two_hit_part    (wrq_two_part),
       .keep_part       (wrq_keep_part),
@@ -499,6 +507,15 @@ module thb_sched
       .col_bank_block  (col_bank_block),
       .act_bank_block  (act_bank_block),
       .pre_bank_block  (pre_bank_block),
+      .col_outside     (wrq_col_outside),
+      .act_outside     (wrq_act_outside),
+      .pre_outside     (wrq_pre_outside),
+      .live            (wrq_live),
+      .entry_bank      (wrq_bank),
+      .blocked         (wrq_blocked),
+      .col_request     (wrq_col_request),
+      .act_request     (wrq_act_request),
+      .pre_request     (wrq_pre_request),
       .col_any         (wrq_col_any),
       .col_index       (wrq_col_index),
       .col_bank        (wrq_col_bank),
@@ -509,14 +526,13 @@ module thb_sched
       .col_slot        (wrq_col_slot),
       .col_stage       (wrq_col_stage),
       .col_precharge_ok(wrq_col_precharge_ok),
-      .col_age         (wrq_col_age),
       .act_any         (wrq_act_any),
+      .act_index       (wrq_act_index),
       .act_pick_bank   (wrq_act_bank),
       .act_pick_row    (wrq_act_row),
-      .act_age         (wrq_act_age),
       .pre_any         (wrq_pre_any),
+      .pre_index       (wrq_pre_index),
       .pre_pick_bank   (wrq_pre_bank),
-      .pre_age         (wrq_pre_age),
       .stg_any         (stg_any),
       .stg_index       (stg_index),
       .stg_bank        (stg_bank),
@@ -528,10 +544,37 @@ module thb_sched
       .aged_any        (wrq_aged_any),
       .aged_index      (wrq_aged_index),
       .aged_age        (wrq_aged_age),
-      .aged_pick_bank  (wrq_aged_bank),
-      .aged_pick_hit   (wrq_aged_hit),
       .chain_free_any  (wrq_chain_free),
       .empty           (wrq_empty)
+  );
+
+  thb_sched_cross #(
+      .CFG(CFG)
+  ) u_cross (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rd_insert     (rd_insert),
+      .rd_index      (rd_alloc),
+      .wr_insert     (wr_fire),
+      .wr_index      (wr_alloc),
+      .rd_live       (rdq_live),
+      .wr_live       (wrq_live),
+      .rd_bank       (rdq_bank),
+      .wr_bank       (wrq_bank),
+      .rd_col_request(rdq_col_request),
+      .wr_col_request(wrq_col_request),
+      .rd_act_request(rdq_act_request),
+      .wr_act_request(wrq_act_request),
+      .rd_pre_request(rdq_pre_request),
+      .wr_pre_request(wrq_pre_request),
+      .rd_col_beaten (rdq_col_outside),
+      .wr_col_beaten (wrq_col_outside),
+      .rd_act_beaten (rdq_act_outside),
+      .wr_act_beaten (wrq_act_outside),
+      .rd_pre_beaten (rdq_pre_outside),
+      .wr_pre_beaten (wrq_pre_outside),
+      .rd_bank_later (rdq_later),
+      .wr_bank_later (wrq_later)
   );
 
   // empty-queue bypass
@@ -616,7 +659,7 @@ module thb_sched
     col_pick_read.completes = col_pick_read.last;
     col_pick_read.cmd = column_cmd(1'b0, 1'b0, col_pick_read.last, col_pick_read.precharge);
 
-    if (wrq_col_any && (!rdq_col_any || wrq_col_age > rdq_col_age)) col_pick = col_pick_write;
+    if (wrq_col_any) col_pick = col_pick_write;
     else col_pick = col_pick_read;
     col_pick.valid = rdq_col_any | wrq_col_any;
 
@@ -648,9 +691,14 @@ module thb_sched
   // picked again later.
   logic    col_keep;
   logic    col_reload;
+  logic    col_blocked;
   column_t col_other;
 
-  assign col_keep   = col_q.valid & bank_open[col_q.bank] & ~(col_q.first & ref_block[col_q.bank]);
+  // a line not yet started gives way when an older aged request comes to own its bank
+  assign col_blocked = col_q.first
+      & (col_q.write ? wrq_blocked[col_q.index] : rdq_blocked[col_q.index]);
+  assign col_keep = col_q.valid & bank_open[col_q.bank] & ~(col_q.first & ref_block[col_q.bank])
+      & ~col_blocked;
   assign col_reload = col_fire ? ~col_q.more : ~col_keep;
 
   always_comb begin
@@ -664,13 +712,14 @@ module thb_sched
   row_t act_pick;
   row_t act_d;
   logic act_withdraw;
+  logic act_blocked;
 
   always_comb begin
-    logic pick_write;
-    pick_write = wrq_act_any & (~rdq_act_any | (wrq_act_age > rdq_act_age));
     act_pick.valid = rdq_act_any | wrq_act_any;
-    act_pick.bank = pick_write ? wrq_act_bank : rdq_act_bank;
-    act_pick.row = pick_write ? wrq_act_row : rdq_act_row;
+    act_pick.write = wrq_act_any;
+    act_pick.index = wrq_act_any ? wrq_act_index : rdq_act_index;
+    act_pick.bank = wrq_act_any ? wrq_act_bank : rdq_act_bank;
+    act_pick.row = wrq_act_any ? wrq_act_row : rdq_act_row;
   end
 
   // a read may also go straight to a free activate register when the pick has nothing to offer
@@ -678,13 +727,16 @@ module thb_sched
   assign act_shortcut = rd_insert & ~rd_pred_valid & ~mode_write_q & ~inserted_last_q
       & ~act_pick.valid & ~aged_bank_q[rd_bank] & ~(act_q.valid & act_q.bank == rd_bank);
 
+  assign act_blocked = act_q.write ? wrq_blocked[act_q.index] : rdq_blocked[act_q.index];
   assign act_withdraw = act_q.valid & ~act_issue
-      & (bank_open[act_q.bank] | ref_block[act_q.bank] | ~act_soon[act_q.bank]);
+      & (bank_open[act_q.bank] | ref_block[act_q.bank] | ~act_soon[act_q.bank] | act_blocked);
 
   always_comb begin
     act_d = act_q;
     if ((!act_q.valid || act_issue || act_withdraw) && bypass_act) begin
       act_d.valid = 1'b1;
+      act_d.write = 1'b0;
+      act_d.index = rd_alloc;
       act_d.bank  = rd_bank;
       act_d.row   = rd_row;
     end
@@ -695,6 +747,7 @@ module thb_sched
   row_t pre_pick;
   row_t pre_d;
   logic pre_withdraw;
+  logic pre_blocked;
   logic pre_column_bank;
 
   // the ready vectors lag the column pick, so a precharge that meets the column candidate's bank
@@ -702,22 +755,25 @@ module thb_sched
   assign pre_column_bank = pre_q.valid & col_q.valid & (pre_q.bank == col_q.bank);
 
   always_comb begin
-    logic pick_write;
-    pick_write = wrq_pre_any & (~rdq_pre_any | (wrq_pre_age > rdq_pre_age));
-    pre_pick.bank = pick_write ? wrq_pre_bank : rdq_pre_bank;
-    pre_pick.row = '0;
     pre_pick.valid = rdq_pre_any | wrq_pre_any;
+    pre_pick.write = wrq_pre_any;
+    pre_pick.index = wrq_pre_any ? wrq_pre_index : rdq_pre_index;
+    pre_pick.bank = wrq_pre_any ? wrq_pre_bank : rdq_pre_bank;
+    pre_pick.row = '0;
   end
 
   // the need summary has not seen an entry that came in through the bypass yet
+  assign pre_blocked = pre_q.write ? wrq_blocked[pre_q.index] : rdq_blocked[pre_q.index];
   assign pre_withdraw = pre_q.valid & ~pre_issue
-      & (~bank_open[pre_q.bank] | ref_block[pre_q.bank] | pre_column_bank
+      & (~bank_open[pre_q.bank] | ref_block[pre_q.bank] | pre_column_bank | pre_blocked
          | (~pre_fresh_q & (keep_bank_q[pre_q.bank] | ~pre_need_q[pre_q.bank])));
 
   always_comb begin
     pre_d = pre_q;
     if ((!pre_q.valid || pre_issue || pre_withdraw) && bypass_pre) begin
       pre_d.valid = 1'b1;
+      pre_d.write = 1'b0;
+      pre_d.index = rd_alloc;
       pre_d.bank  = rd_bank;
       pre_d.row   = '0;
     end
@@ -730,6 +786,7 @@ module thb_sched
   logic hold_d;
   logic hold_start;
   logic hold_target_done;
+  logic hold_target_blocked;
   logic wdb_high;
   logic write_trigger;
   logic read_trigger;
@@ -741,6 +798,8 @@ module thb_sched
   assign read_trigger = rdq_chain_free & ~wrq_aged_any
       & (rdq_aged_any | ~wrq_chain_free | ((wr_count_q <= rcfg.sched.wr_low) & ~wdb_high));
   assign hold_start = ~hold_q & rdq_aged_any & wrq_aged_any;
+  assign hold_target_blocked = ~hold_done_q
+      & (hold_write_q ? wrq_blocked[hold_index_q] : rdq_blocked[hold_index_q]);
   assign hold_target_done = hold_done_q
       | (last_done & (last_write_q == hold_write_q) & (last_index_q == hold_index_q));
 
@@ -748,7 +807,8 @@ module thb_sched
     mode_write_d = mode_write_q;
     hold_d = hold_q;
     if (hold_q) begin
-      if ((hold_done_q && batch_q >= 3'(MIN_BATCH))
+      // a target that has come to be blocked in its bank gives the hold up
+      if ((hold_done_q && batch_q >= 3'(MIN_BATCH)) || hold_target_blocked
           || (mode_write_q ? ~wrq_chain_free : ~rdq_chain_free)) begin
         hold_d = 1'b0;
       end
@@ -782,11 +842,6 @@ module thb_sched
       pre_q <= '0;
       pre_fresh_q <= 1'b0;
       inserted_last_q <= 1'b0;
-      target_bank_q <= '0;
-      rd_target_valid_q <= 1'b0;
-      rd_target_index_q <= '0;
-      wr_target_valid_q <= 1'b0;
-      wr_target_index_q <= '0;
       stg_load_q <= '0;
       rd_count_q <= '0;
       wr_count_q <= '0;
@@ -812,11 +867,6 @@ module thb_sched
       act_q <= act_d;
       pre_q <= pre_d;
       inserted_last_q <= rd_insert | wr_fire;
-      target_bank_q <= target_bank;
-      rd_target_valid_q <= rdq_aged_any;
-      rd_target_index_q <= rdq_aged_index;
-      wr_target_valid_q <= wrq_aged_any;
-      wr_target_index_q <= wrq_aged_index;
       pre_fresh_q <= bypass_pre & (~pre_q.valid | pre_issue | pre_withdraw);
       rd_count_q <= rd_count_d;
       wr_count_q <= wr_count_d;
@@ -860,7 +910,7 @@ module thb_sched
   // candidate outputs
   always_comb begin
     col_cand = '0;
-    col_cand.valid = col_q.valid & ~(col_q.first & ref_block[col_q.bank]);
+    col_cand.valid = col_q.valid & ~(col_q.first & ref_block[col_q.bank]) & ~col_blocked;
     col_cand.cmd = col_q.cmd;
     col_cand.pc = PC[0];
     col_cand.bank = MAX_BANK_WIDTH'(col_q.bank);
@@ -874,14 +924,14 @@ module thb_sched
     col_cand.tag.last = col_q.last;
 
     act_cand = '0;
-    act_cand.valid = act_q.valid & ~ref_block[act_q.bank];
+    act_cand.valid = act_q.valid & ~ref_block[act_q.bank] & ~act_blocked;
     act_cand.cmd = ROW_ACT;
     act_cand.pc = PC[0];
     act_cand.bank = MAX_BANK_WIDTH'(act_q.bank);
     act_cand.row = MAX_ROW_WIDTH'(act_q.row);
 
     pre_cand = '0;
-    pre_cand.valid = pre_q.valid & ~pre_column_bank;
+    pre_cand.valid = pre_q.valid & ~pre_column_bank & ~pre_blocked;
     pre_cand.cmd = ROW_PRE;
     pre_cand.pc = PC[0];
     pre_cand.bank = MAX_BANK_WIDTH'(pre_q.bank);
@@ -924,24 +974,30 @@ module thb_sched
   assert property (@(posedge clk) disable iff (!rst_n)
     pre_cand.valid && col_cand.valid |-> pre_cand.bank != col_cand.bank);
 
+  one_winner_per_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(rdq_col_any && wrq_col_any) && !(rdq_act_any && wrq_act_any)
+        && !(rdq_pre_any && wrq_pre_any));
+
   column_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     col_q.valid && !col_issue && bank_open[col_q.bank]
-        && !(col_q.first && ref_block[col_q.bank]) |=> col_q == $past(
+        && !(col_q.first && ref_block[col_q.bank]) && !col_blocked |=> col_q == $past(
       col_q
   ));
 
   activate_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     act_q.valid && !act_issue && !bank_open[act_q.bank] && !ref_block[act_q.bank]
-        && act_soon[act_q.bank] |=> act_q == $past(
+        && act_soon[act_q.bank] && !act_blocked |=> act_q == $past(
       act_q
   ));
 
   precharge_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     pre_q.valid && !pre_issue && bank_open[pre_q.bank] && !ref_block[pre_q.bank]
-        && !pre_column_bank && (pre_fresh_q || (!keep_bank_q[pre_q.bank] && pre_need_q[pre_q.bank]))
+        && !pre_column_bank && !pre_blocked
+        && (pre_fresh_q || (!keep_bank_q[pre_q.bank] && pre_need_q[pre_q.bank]))
         |=> pre_q == $past(
       pre_q
   ));

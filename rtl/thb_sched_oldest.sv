@@ -3,15 +3,16 @@ module thb_sched_oldest #(
 ) (
     input  logic [DEPTH-1:0]            request,
     input  logic [DEPTH-1:0][DEPTH-1:0] older,
+    input  logic [DEPTH-1:0]            outside,
     output logic [DEPTH-1:0]            grant,
     output logic                        any
 );
 
-  // an entry wins when no requesting entry is older than it
+  // an entry wins when no requesting entry is older than it, here or in the other queue
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       logic beaten;
-      beaten = 1'b0;
+      beaten = outside[i];
       for (int j = 0; j < DEPTH; j++) begin
         if (j != i) beaten = beaten | (request[j] & older[j][i]);
       end
@@ -19,6 +20,6 @@ module thb_sched_oldest #(
     end
   end
 
-  assign any = |request;
+  assign any = |grant;
 
 endmodule

@@ -55,9 +55,7 @@ module thb_sched_queue
     input  logic [             NB-1:0]                     keep_bank,
     input  logic [             NB-1:0]                     two_hit_bank,
     input  logic [             NB-1:0]                     aged_bank,
-    input  logic [             NB-1:0]                     target_bank,
-    input  logic                                           target_valid,
-    input  logic [             QW-1:0]                     target_index,
+    input  logic [             QD-1:0]                     cross_later,
     output logic [             NB-1:0]                     hit_part,
     output logic [             NB-1:0]                     two_hit_part,
     output logic [             NB-1:0]                     keep_part,
@@ -70,6 +68,15 @@ module thb_sched_queue
     input  logic [             NB-1:0]                     col_bank_block,
     input  logic [             NB-1:0]                     act_bank_block,
     input  logic [             NB-1:0]                     pre_bank_block,
+    input  logic [             QD-1:0]                     col_outside,
+    input  logic [             QD-1:0]                     act_outside,
+    input  logic [             QD-1:0]                     pre_outside,
+    output logic [             QD-1:0]                     live,
+    output logic [             QD-1:0][            BW-1:0] entry_bank,
+    output logic [             QD-1:0]                     blocked,
+    output logic [             QD-1:0]                     col_request,
+    output logic [             QD-1:0]                     act_request,
+    output logic [             QD-1:0]                     pre_request,
     output logic                                           col_any,
     output logic [             QW-1:0]                     col_index,
     output logic [             BW-1:0]                     col_bank,
@@ -80,14 +87,13 @@ module thb_sched_queue
     output logic [     SLOT_WIDTH-1:0]                     col_slot,
     output logic [STAGE_IDX_WIDTH-1:0]                     col_stage,
     output logic                                           col_precharge_ok,
-    output logic [      AGE_WIDTH-1:0]                     col_age,
     output logic                                           act_any,
+    output logic [             QW-1:0]                     act_index,
     output logic [             BW-1:0]                     act_pick_bank,
     output logic [             RW-1:0]                     act_pick_row,
-    output logic [      AGE_WIDTH-1:0]                     act_age,
     output logic                                           pre_any,
+    output logic [             QW-1:0]                     pre_index,
     output logic [             BW-1:0]                     pre_pick_bank,
-    output logic [      AGE_WIDTH-1:0]                     pre_age,
     output logic                                           stg_any,
     output logic [             QW-1:0]                     stg_index,
     output logic [             BW-1:0]                     stg_bank,
@@ -99,8 +105,6 @@ module thb_sched_queue
     output logic                                           aged_any,
     output logic [             QW-1:0]                     aged_index,
     output logic [      AGE_WIDTH-1:0]                     aged_age,
-    output logic [             BW-1:0]                     aged_pick_bank,
-    output logic                                           aged_pick_hit,
     output logic                                           chain_free_any,
     output logic                                           empty
 );
@@ -126,6 +130,8 @@ module thb_sched_queue
   logic [QD-1:0][             QW-1:0] pred_index_q;
   logic [QD-1:0][      AGE_WIDTH-1:0] age_q;
   logic [QD-1:0]                      aged_q;
+  logic [QD-1:0]                      not_first_q;
+  logic [QD-1:0]                      blocked_q;
   logic [QD-1:0][             QD-1:0] order_q;
   logic [QD-1:0][             QD-1:0] older;
 
@@ -150,7 +156,7 @@ module thb_sched_queue
   logic [QD-1:0]                      entry_blocked;
   logic [QD-1:0]                      entry_completing;
   logic [QD-1:0]                      entry_issued;
-  logic [QD-1:0]                      live;
+  logic [QD-1:0]                      older_in_bank;
   logic [QD-1:0]                      insert_onehot;
 
   // The issue and done inputs report the previous cycle's column command. An entry that has
@@ -296,14 +302,34 @@ module thb_sched_queue
   logic [QD-1:0] aged_ready_d;
   logic [QD-1:0] precharge_ok_d;
 
-  // an aged request blocks younger ones in its bank, and the oldest aged request of each queue
-  // that needs its row opened blocks even aged ones, so it cannot starve once every request is aged
+  // Requests age at one rate, so a bank with an aged request has an aged oldest request, and
+  // that request blocks every other one in the bank. The order is one cycle old, and a new entry
+  // counts as blocked until it has been compared.
   always_comb begin
     for (int e = 0; e < QD; e++) begin
-      entry_blocked[e] = (aged_bank[bank_q[e]] & ~entry_aged[e])
-          | (target_bank[bank_q[e]] & ~(target_valid & (target_index == QW'(e))));
+      older_in_bank[e] = cross_later[e];
+      for (int j = 0; j < QD; j++) begin
+        if (j != e) begin
+          older_in_bank[e] = older_in_bank[e] | (live[j] & older[j][e] & (bank_q[j] == bank_q[e]));
+        end
+      end
+      entry_blocked[e] = aged_bank[bank_q[e]] & not_first_q[e];
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      not_first_q <= '0;
+      blocked_q   <= '0;
+    end else begin
+      not_first_q <= older_in_bank | insert_onehot;
+      if (WRITE) blocked_q <= entry_blocked & live & ~staged_q;
+      else blocked_q <= entry_blocked & live;
+    end
+  end
+
+  assign blocked = blocked_q;
+  assign entry_bank = bank_q;
 
   always_comb begin
     for (int e = 0; e < QD; e++) begin
@@ -334,7 +360,7 @@ module thb_sched_queue
           & ~entry_block[e];
       pre_ready_d[e] = entry_eligible[e] & entry_open[e] & ~row_hit_q[e]
           & ~keep_bank[bank_q[e]] & ~entry_block[e];
-      stg_ready_d[e] = WRITE & live[e] & ~staged_q[e] & ~wait_q[e];
+      stg_ready_d[e] = WRITE & live[e] & ~staged_q[e] & ~wait_q[e] & ~entry_blocked[e];
       aged_ready_d[e] = entry_aged[e] & ~wait_q[e];
       precharge_ok_d[e] = ~two_hit_bank[bank_q[e]];
     end
@@ -399,9 +425,6 @@ module thb_sched_queue
   end
 
   // pick stage
-  logic [QD-1:0] col_request;
-  logic [QD-1:0] act_request;
-  logic [QD-1:0] pre_request;
   logic [QD-1:0] stg_request;
   logic [QD-1:0] aged_request;
   logic [QD-1:0] col_grant;
@@ -432,7 +455,7 @@ module thb_sched_queue
       act_request[e] = act_ready_q[e] & live[e] & act_bank_ok[bank_q[e]];
       pre_request[e] = pre_ready_q[e] & live[e] & pre_bank_ok[bank_q[e]];
       stg_request[e] = stg_ready_q[e] & live[e] & ~staged_q[e];
-      aged_request[e] = aged_ready_q[e] & live[e] & ~wait_q[e];
+      aged_request[e] = aged_ready_q[e] & live[e] & ~wait_q[e] & ~blocked_q[e];
     end
   end
 
@@ -441,6 +464,7 @@ module thb_sched_queue
   ) u_col_oldest (
       .request(col_request),
       .older  (older),
+      .outside(col_outside),
       .grant  (col_grant),
       .any    (col_any)
   );
@@ -450,6 +474,7 @@ module thb_sched_queue
   ) u_act_oldest (
       .request(act_request),
       .older  (older),
+      .outside(act_outside),
       .grant  (act_grant),
       .any    (act_any)
   );
@@ -459,6 +484,7 @@ module thb_sched_queue
   ) u_pre_oldest (
       .request(pre_request),
       .older  (older),
+      .outside(pre_outside),
       .grant  (pre_grant),
       .any    (pre_any)
   );
@@ -468,6 +494,7 @@ module thb_sched_queue
   ) u_stg_oldest (
       .request(stg_request),
       .older  (older),
+      .outside('0),
       .grant  (stg_grant),
       .any    (stg_any)
   );
@@ -477,6 +504,7 @@ module thb_sched_queue
   ) u_aged_oldest (
       .request(aged_request),
       .older  (older),
+      .outside('0),
       .grant  (aged_grant),
       .any    (aged_any)
   );
@@ -492,12 +520,11 @@ module thb_sched_queue
     col_slot = '0;
     col_stage = '0;
     col_precharge_ok = 1'b0;
-    col_age = '0;
+    act_index = '0;
     act_pick_bank = '0;
     act_pick_row = '0;
-    act_age = '0;
+    pre_index = '0;
     pre_pick_bank = '0;
-    pre_age = '0;
     stg_index = '0;
     stg_bank = '0;
     stg_row = '0;
@@ -507,8 +534,6 @@ module thb_sched_queue
     stg_slot = '0;
     aged_index = '0;
     aged_age = '0;
-    aged_pick_bank = '0;
-    aged_pick_hit = 1'b0;
     for (int e = 0; e < QD; e++) begin
       if (col_grant[e]) begin
         col_index = col_index | QW'(e);
@@ -520,16 +545,15 @@ module thb_sched_queue
         col_slot = col_slot | slot_q[e];
         col_stage = col_stage | stage_q[e];
         col_precharge_ok = col_precharge_ok | precharge_ok_q[e];
-        col_age = col_age | age_q[e];
       end
       if (act_grant[e]) begin
+        act_index = act_index | QW'(e);
         act_pick_bank = act_pick_bank | bank_q[e];
         act_pick_row = act_pick_row | row_q[e];
-        act_age = act_age | age_q[e];
       end
       if (pre_grant[e]) begin
+        pre_index = pre_index | QW'(e);
         pre_pick_bank = pre_pick_bank | bank_q[e];
-        pre_age = pre_age | age_q[e];
       end
       if (stg_grant[e]) begin
         stg_index = stg_index | QW'(e);
@@ -543,13 +567,12 @@ module thb_sched_queue
       if (aged_grant[e]) begin
         aged_index = aged_index | QW'(e);
         aged_age = aged_age | age_q[e];
-        aged_pick_bank = aged_pick_bank | bank_q[e];
-        aged_pick_hit = aged_pick_hit | entry_hit[e];
       end
     end
   end
 
-  assign chain_free_any = |(live & ~wait_q);
+  // a request blocked by the age cap cannot issue, so it neither asks for a mode nor holds one
+  assign chain_free_any = |(live & ~wait_q & ~blocked_q);
   assign empty = ~|valid_q;
 
 `ifndef SYNTHESIS
