@@ -974,6 +974,11 @@ module thb_sched
   assert property (@(posedge clk) disable iff (!rst_n)
     pre_cand.valid && col_cand.valid |-> pre_cand.bank != col_cand.bank);
 
+  // the output mask above would hide a lost bank block, so the pick is checked as well
+  precharge_pick_not_column_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pre_pick.valid && col_q.valid |-> pre_pick.bank != col_q.bank);
+
   one_winner_per_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(rdq_col_any && wrq_col_any) && !(rdq_act_any && wrq_act_any)
