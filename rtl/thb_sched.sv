@@ -61,14 +61,14 @@ module thb_sched
     logic                       completes;
     logic                       rmw;
     logic                       precharge;
+    logic                       yields;
     logic [STAGE_IDX_WIDTH-1:0] stage;
     logic [SW-1:0]              slot;
   } column_t;
 
   typedef struct packed {
     logic          valid;
-    logic          write;
-    logic [QW-1:0] index;
+    logic          yields;
     logic [BW-1:0] bank;
     logic [RW-1:0] row;
   } row_t;
@@ -133,6 +133,7 @@ module thb_sched
   logic          [   ATOMS_PER_LINE-1:0]         rdq_col_left;
   logic          [               SW-1:0]         rdq_col_slot;
   logic                                          rdq_col_precharge_ok;
+  logic                                          rdq_col_yields;
   logic                                          wrq_col_any;
   logic          [               QW-1:0]         wrq_col_index;
   logic          [               BW-1:0]         wrq_col_bank;
@@ -143,19 +144,20 @@ module thb_sched
   logic          [    WDB_IDX_WIDTH-1:0]         wrq_col_slot;
   logic          [  STAGE_IDX_WIDTH-1:0]         wrq_col_stage;
   logic                                          wrq_col_precharge_ok;
+  logic                                          wrq_col_yields;
   logic                                          rdq_act_any;
-  logic          [               QW-1:0]         rdq_act_index;
+  logic                                          rdq_act_yields;
   logic          [               BW-1:0]         rdq_act_bank;
   logic          [               RW-1:0]         rdq_act_row;
   logic                                          wrq_act_any;
-  logic          [               QW-1:0]         wrq_act_index;
+  logic                                          wrq_act_yields;
   logic          [               BW-1:0]         wrq_act_bank;
   logic          [               RW-1:0]         wrq_act_row;
   logic                                          rdq_pre_any;
-  logic          [               QW-1:0]         rdq_pre_index;
+  logic                                          rdq_pre_yields;
   logic          [               BW-1:0]         rdq_pre_bank;
   logic                                          wrq_pre_any;
-  logic          [               QW-1:0]         wrq_pre_index;
+  logic                                          wrq_pre_yields;
   logic          [               BW-1:0]         wrq_pre_bank;
   logic                                          stg_any;
   logic          [               QW-1:0]         stg_index;
@@ -167,10 +169,10 @@ module thb_sched
   logic          [    WDB_IDX_WIDTH-1:0]         stg_slot;
   logic                                          rdq_aged_any;
   logic          [               QW-1:0]         rdq_aged_index;
-  logic          [        AGE_WIDTH-1:0]         rdq_aged_age;
+  logic                                          rdq_aged_win;
   logic                                          wrq_aged_any;
   logic          [               QW-1:0]         wrq_aged_index;
-  logic          [        AGE_WIDTH-1:0]         wrq_aged_age;
+  logic                                          wrq_aged_win;
   logic                                          rdq_chain_free;
   logic                                          wrq_chain_free;
   logic                                          rdq_empty;
@@ -197,6 +199,10 @@ module thb_sched
   logic          [               QD-1:0]         wrq_act_outside;
   logic          [               QD-1:0]         rdq_pre_outside;
   logic          [               QD-1:0]         wrq_pre_outside;
+  logic          [               QD-1:0]         rdq_aged_request;
+  logic          [               QD-1:0]         wrq_aged_request;
+  logic          [               QD-1:0]         rdq_aged_outside;
+  logic          [               QD-1:0]         wrq_aged_outside;
 
   // queue outputs left open
   logic          [               QW-1:0]         wr_alloc;
@@ -422,12 +428,13 @@ module thb_sched
       .col_slot        (rdq_col_slot),
       .col_stage       (rdq_col_stage_unused),
       .col_precharge_ok(rdq_col_precharge_ok),
+      .col_yields      (rdq_col_yields),
       .act_any         (rdq_act_any),
-      .act_index       (rdq_act_index),
+      .act_yields      (rdq_act_yields),
       .act_pick_bank   (rdq_act_bank),
       .act_pick_row    (rdq_act_row),
       .pre_any         (rdq_pre_any),
-      .pre_index       (rdq_pre_index),
+      .pre_yields      (rdq_pre_yields),
       .pre_pick_bank   (rdq_pre_bank),
       .stg_any         (rdq_stg_any_unused),
       .stg_index       (rdq_stg_index_unused),
@@ -437,9 +444,11 @@ module thb_sched
       .stg_atoms       (rdq_stg_atoms_unused),
       .stg_full        (rdq_stg_full_unused),
       .stg_slot        (rdq_stg_slot_unused),
+      .aged_outside    (rdq_aged_outside),
+      .aged_request    (rdq_aged_request),
       .aged_any        (rdq_aged_any),
+      .aged_win        (rdq_aged_win),
       .aged_index      (rdq_aged_index),
-      .aged_age        (rdq_aged_age),
       .chain_free_any  (rdq_chain_free),
       .empty           (rdq_empty)
   );
@@ -526,12 +535,13 @@ module thb_sched
       .col_slot        (wrq_col_slot),
       .col_stage       (wrq_col_stage),
       .col_precharge_ok(wrq_col_precharge_ok),
+      .col_yields      (wrq_col_yields),
       .act_any         (wrq_act_any),
-      .act_index       (wrq_act_index),
+      .act_yields      (wrq_act_yields),
       .act_pick_bank   (wrq_act_bank),
       .act_pick_row    (wrq_act_row),
       .pre_any         (wrq_pre_any),
-      .pre_index       (wrq_pre_index),
+      .pre_yields      (wrq_pre_yields),
       .pre_pick_bank   (wrq_pre_bank),
       .stg_any         (stg_any),
       .stg_index       (stg_index),
@@ -541,9 +551,11 @@ module thb_sched
       .stg_atoms       (stg_atoms),
       .stg_full        (stg_full),
       .stg_slot        (stg_slot),
+      .aged_outside    (wrq_aged_outside),
+      .aged_request    (wrq_aged_request),
       .aged_any        (wrq_aged_any),
+      .aged_win        (wrq_aged_win),
       .aged_index      (wrq_aged_index),
-      .aged_age        (wrq_aged_age),
       .chain_free_any  (wrq_chain_free),
       .empty           (wrq_empty)
   );
@@ -551,30 +563,34 @@ module thb_sched
   thb_sched_cross #(
       .CFG(CFG)
   ) u_cross (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rd_insert     (rd_insert),
-      .rd_index      (rd_alloc),
-      .wr_insert     (wr_fire),
-      .wr_index      (wr_alloc),
-      .rd_live       (rdq_live),
-      .wr_live       (wrq_live),
-      .rd_bank       (rdq_bank),
-      .wr_bank       (wrq_bank),
-      .rd_col_request(rdq_col_request),
-      .wr_col_request(wrq_col_request),
-      .rd_act_request(rdq_act_request),
-      .wr_act_request(wrq_act_request),
-      .rd_pre_request(rdq_pre_request),
-      .wr_pre_request(wrq_pre_request),
-      .rd_col_beaten (rdq_col_outside),
-      .wr_col_beaten (wrq_col_outside),
-      .rd_act_beaten (rdq_act_outside),
-      .wr_act_beaten (wrq_act_outside),
-      .rd_pre_beaten (rdq_pre_outside),
-      .wr_pre_beaten (wrq_pre_outside),
-      .rd_bank_later (rdq_later),
-      .wr_bank_later (wrq_later)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd_insert      (rd_insert),
+      .rd_index       (rd_alloc),
+      .wr_insert      (wr_fire),
+      .wr_index       (wr_alloc),
+      .rd_live        (rdq_live),
+      .wr_live        (wrq_live),
+      .rd_bank        (rdq_bank),
+      .wr_bank        (wrq_bank),
+      .rd_col_request (rdq_col_request),
+      .wr_col_request (wrq_col_request),
+      .rd_act_request (rdq_act_request),
+      .wr_act_request (wrq_act_request),
+      .rd_pre_request (rdq_pre_request),
+      .wr_pre_request (wrq_pre_request),
+      .rd_aged_request(rdq_aged_request),
+      .wr_aged_request(wrq_aged_request),
+      .rd_col_beaten  (rdq_col_outside),
+      .wr_col_beaten  (wrq_col_outside),
+      .rd_act_beaten  (rdq_act_outside),
+      .wr_act_beaten  (wrq_act_outside),
+      .rd_pre_beaten  (rdq_pre_outside),
+      .wr_pre_beaten  (wrq_pre_outside),
+      .rd_aged_beaten (rdq_aged_outside),
+      .wr_aged_beaten (wrq_aged_outside),
+      .rd_bank_later  (rdq_later),
+      .wr_bank_later  (wrq_later)
   );
 
   // empty-queue bypass
@@ -633,6 +649,7 @@ module thb_sched
     col_pick_write.col = wrq_col_col;
     col_pick_write.rmw = |wrq_col_rmw;
     col_pick_write.stage = wrq_col_stage;
+    col_pick_write.yields = wrq_col_yields;
     col_pick_write.slot = SW'(wrq_col_slot);
     group = col_pick_write.rmw ? wrq_col_rmw : wrq_col_left;
     col_pick_write.precharge = ~col_pick_write.rmw &
@@ -652,6 +669,7 @@ module thb_sched
     col_pick_read.row = rdq_col_row;
     col_pick_read.col = rdq_col_col;
     col_pick_read.slot = rdq_col_slot;
+    col_pick_read.yields = rdq_col_yields;
     col_pick_read.precharge = precharge_for(rcfg.sched.page, rdq_col_precharge_ok);
     col_pick_read.atom = ~rdq_col_left[0];
     col_pick_read.more = &rdq_col_left;
@@ -695,8 +713,7 @@ module thb_sched
   column_t col_other;
 
   // a line not yet started gives way when an older aged request comes to own its bank
-  assign col_blocked = col_q.first
-      & (col_q.write ? wrq_blocked[col_q.index] : rdq_blocked[col_q.index]);
+  assign col_blocked = col_q.first & col_q.yields & aged_bank_q[col_q.bank];
   assign col_keep = col_q.valid & bank_open[col_q.bank] & ~(col_q.first & ref_block[col_q.bank])
       & ~col_blocked;
   assign col_reload = col_fire ? ~col_q.more : ~col_keep;
@@ -716,8 +733,7 @@ module thb_sched
 
   always_comb begin
     act_pick.valid = rdq_act_any | wrq_act_any;
-    act_pick.write = wrq_act_any;
-    act_pick.index = wrq_act_any ? wrq_act_index : rdq_act_index;
+    act_pick.yields = wrq_act_any ? wrq_act_yields : rdq_act_yields;
     act_pick.bank = wrq_act_any ? wrq_act_bank : rdq_act_bank;
     act_pick.row = wrq_act_any ? wrq_act_row : rdq_act_row;
   end
@@ -727,7 +743,7 @@ module thb_sched
   assign act_shortcut = rd_insert & ~rd_pred_valid & ~mode_write_q & ~inserted_last_q
       & ~act_pick.valid & ~aged_bank_q[rd_bank] & ~(act_q.valid & act_q.bank == rd_bank);
 
-  assign act_blocked = act_q.write ? wrq_blocked[act_q.index] : rdq_blocked[act_q.index];
+  assign act_blocked = act_q.yields & aged_bank_q[act_q.bank];
   assign act_withdraw = act_q.valid & ~act_issue
       & (bank_open[act_q.bank] | ref_block[act_q.bank] | ~act_soon[act_q.bank] | act_blocked);
 
@@ -735,10 +751,9 @@ module thb_sched
     act_d = act_q;
     if ((!act_q.valid || act_issue || act_withdraw) && bypass_act) begin
       act_d.valid = 1'b1;
-      act_d.write = 1'b0;
-      act_d.index = rd_alloc;
-      act_d.bank  = rd_bank;
-      act_d.row   = rd_row;
+      act_d.yields = 1'b1;
+      act_d.bank = rd_bank;
+      act_d.row = rd_row;
     end
     if ((!act_q.valid || act_issue || act_withdraw) && !bypass_act) act_d = act_pick;
   end
@@ -756,14 +771,13 @@ module thb_sched
 
   always_comb begin
     pre_pick.valid = rdq_pre_any | wrq_pre_any;
-    pre_pick.write = wrq_pre_any;
-    pre_pick.index = wrq_pre_any ? wrq_pre_index : rdq_pre_index;
+    pre_pick.yields = wrq_pre_any ? wrq_pre_yields : rdq_pre_yields;
     pre_pick.bank = wrq_pre_any ? wrq_pre_bank : rdq_pre_bank;
     pre_pick.row = '0;
   end
 
   // the need summary has not seen an entry that came in through the bypass yet
-  assign pre_blocked = pre_q.write ? wrq_blocked[pre_q.index] : rdq_blocked[pre_q.index];
+  assign pre_blocked = pre_q.yields & aged_bank_q[pre_q.bank];
   assign pre_withdraw = pre_q.valid & ~pre_issue
       & (~bank_open[pre_q.bank] | ref_block[pre_q.bank] | pre_column_bank | pre_blocked
          | (~pre_fresh_q & (keep_bank_q[pre_q.bank] | ~pre_need_q[pre_q.bank])));
@@ -772,10 +786,9 @@ module thb_sched
     pre_d = pre_q;
     if ((!pre_q.valid || pre_issue || pre_withdraw) && bypass_pre) begin
       pre_d.valid = 1'b1;
-      pre_d.write = 1'b0;
-      pre_d.index = rd_alloc;
-      pre_d.bank  = rd_bank;
-      pre_d.row   = '0;
+      pre_d.yields = 1'b0;
+      pre_d.bank = rd_bank;
+      pre_d.row = '0;
     end
     if ((!pre_q.valid || pre_issue || pre_withdraw) && !bypass_pre) pre_d = pre_pick;
   end
@@ -792,7 +805,7 @@ module thb_sched
   logic read_trigger;
 
   assign wdb_high = wdb_count >= rcfg.sched.wdb_high;
-  assign aged_write_older = wrq_aged_age > rdq_aged_age;
+  assign aged_write_older = wrq_aged_win;
   assign write_trigger = wrq_chain_free & ~rdq_aged_any
       & ((wr_count_q >= rcfg.sched.wr_high) | wdb_high | ~rdq_chain_free | wrq_aged_any);
   assign read_trigger = rdq_chain_free & ~wrq_aged_any
@@ -982,7 +995,7 @@ module thb_sched
   one_winner_per_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(rdq_col_any && wrq_col_any) && !(rdq_act_any && wrq_act_any)
-        && !(rdq_pre_any && wrq_pre_any));
+        && !(rdq_pre_any && wrq_pre_any) && !(rdq_aged_win && wrq_aged_win));
 
   column_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

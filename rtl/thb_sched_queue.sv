@@ -87,12 +87,13 @@ module thb_sched_queue
     output logic [     SLOT_WIDTH-1:0]                     col_slot,
     output logic [STAGE_IDX_WIDTH-1:0]                     col_stage,
     output logic                                           col_precharge_ok,
+    output logic                                           col_yields,
     output logic                                           act_any,
-    output logic [             QW-1:0]                     act_index,
+    output logic                                           act_yields,
     output logic [             BW-1:0]                     act_pick_bank,
     output logic [             RW-1:0]                     act_pick_row,
     output logic                                           pre_any,
-    output logic [             QW-1:0]                     pre_index,
+    output logic                                           pre_yields,
     output logic [             BW-1:0]                     pre_pick_bank,
     output logic                                           stg_any,
     output logic [             QW-1:0]                     stg_index,
@@ -102,9 +103,11 @@ module thb_sched_queue
     output logic [ ATOMS_PER_LINE-1:0]                     stg_atoms,
     output logic [ ATOMS_PER_LINE-1:0]                     stg_full,
     output logic [     SLOT_WIDTH-1:0]                     stg_slot,
+    input  logic [             QD-1:0]                     aged_outside,
+    output logic [             QD-1:0]                     aged_request,
     output logic                                           aged_any,
+    output logic                                           aged_win,
     output logic [             QW-1:0]                     aged_index,
-    output logic [      AGE_WIDTH-1:0]                     aged_age,
     output logic                                           chain_free_any,
     output logic                                           empty
 );
@@ -134,6 +137,7 @@ module thb_sched_queue
   logic [QD-1:0]                      blocked_q;
   logic [QD-1:0][             QD-1:0] order_q;
   logic [QD-1:0][             QD-1:0] older;
+  logic [QD-1:0][             QD-1:0] ahead;
 
   // registered ready vectors
   logic [QD-1:0]                      col_ready_q;
@@ -181,6 +185,7 @@ module thb_sched_queue
         if (i < j) older[i][j] = order_q[i][j];
         else if (i > j) older[i][j] = ~order_q[j][i];
         else older[i][j] = 1'b0;
+        ahead[j][i] = older[i][j];
       end
     end
   end
@@ -305,14 +310,21 @@ module thb_sched_queue
   // Requests age at one rate, so a bank with an aged request has an aged oldest request, and
   // that request blocks every other one in the bank. The order is one cycle old, and a new entry
   // counts as blocked until it has been compared.
+  logic [QD-1:0][QD-1:0] same_bank;
+
+  always_comb begin
+    for (int i = 0; i < QD; i++) begin
+      same_bank[i][i] = 1'b0;
+      for (int j = i + 1; j < QD; j++) begin
+        same_bank[i][j] = (bank_q[i] == bank_q[j]);
+        same_bank[j][i] = same_bank[i][j];
+      end
+    end
+  end
+
   always_comb begin
     for (int e = 0; e < QD; e++) begin
-      older_in_bank[e] = cross_later[e];
-      for (int j = 0; j < QD; j++) begin
-        if (j != e) begin
-          older_in_bank[e] = older_in_bank[e] | (live[j] & older[j][e] & (bank_q[j] == bank_q[e]));
-        end
-      end
+      older_in_bank[e] = cross_later[e] | |(live & ahead[e] & same_bank[e]);
       entry_blocked[e] = aged_bank[bank_q[e]] & not_first_q[e];
     end
   end
@@ -326,6 +338,17 @@ module thb_sched_queue
       if (WRITE) blocked_q <= entry_blocked & live & ~staged_q;
       else blocked_q <= entry_blocked & live;
     end
+  end
+
+  // A winner that is not first in its bank carries that mark into the candidate register, which
+  // gives the command up when the bank comes to hold an aged request. The mark can only clear
+  // later, so a stale one costs a reload and never lets a blocked command through.
+  logic [QD-1:0] yields;
+
+  if (WRITE) begin : g_write_yields
+    assign yields = not_first_q & ~staged_q;
+  end else begin : g_read_yields
+    assign yields = not_first_q;
   end
 
   assign blocked = blocked_q;
@@ -426,7 +449,6 @@ module thb_sched_queue
 
   // pick stage
   logic [QD-1:0] stg_request;
-  logic [QD-1:0] aged_request;
   logic [QD-1:0] col_grant;
   logic [QD-1:0] act_grant;
   logic [QD-1:0] pre_grant;
@@ -504,9 +526,9 @@ module thb_sched_queue
   ) u_aged_oldest (
       .request(aged_request),
       .older  (older),
-      .outside('0),
+      .outside(aged_outside),
       .grant  (aged_grant),
-      .any    (aged_any)
+      .any    (aged_win)
   );
 
   // winner fields
@@ -520,10 +542,11 @@ module thb_sched_queue
     col_slot = '0;
     col_stage = '0;
     col_precharge_ok = 1'b0;
-    act_index = '0;
+    col_yields = 1'b0;
+    act_yields = 1'b0;
     act_pick_bank = '0;
     act_pick_row = '0;
-    pre_index = '0;
+    pre_yields = 1'b0;
     pre_pick_bank = '0;
     stg_index = '0;
     stg_bank = '0;
@@ -533,7 +556,6 @@ module thb_sched_queue
     stg_full = '0;
     stg_slot = '0;
     aged_index = '0;
-    aged_age = '0;
     for (int e = 0; e < QD; e++) begin
       if (col_grant[e]) begin
         col_index = col_index | QW'(e);
@@ -545,14 +567,15 @@ module thb_sched_queue
         col_slot = col_slot | slot_q[e];
         col_stage = col_stage | stage_q[e];
         col_precharge_ok = col_precharge_ok | precharge_ok_q[e];
+        col_yields = col_yields | yields[e];
       end
       if (act_grant[e]) begin
-        act_index = act_index | QW'(e);
+        act_yields = act_yields | yields[e];
         act_pick_bank = act_pick_bank | bank_q[e];
         act_pick_row = act_pick_row | row_q[e];
       end
       if (pre_grant[e]) begin
-        pre_index = pre_index | QW'(e);
+        pre_yields = pre_yields | yields[e];
         pre_pick_bank = pre_pick_bank | bank_q[e];
       end
       if (stg_grant[e]) begin
@@ -566,12 +589,12 @@ module thb_sched_queue
       end
       if (aged_grant[e]) begin
         aged_index = aged_index | QW'(e);
-        aged_age = aged_age | age_q[e];
       end
     end
   end
 
   // a request blocked by the age cap cannot issue, so it neither asks for a mode nor holds one
+  assign aged_any = |aged_request;
   assign chain_free_any = |(live & ~wait_q & ~blocked_q);
   assign empty = ~|valid_q;
 
