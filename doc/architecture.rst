@@ -190,21 +190,23 @@ bank order          per entry, whether an older live entry of either queue share
                     bank (age or cross matrix and a bank compare), registered. A new
                     entry counts as not first until it has been compared.
 aged banks          per bank, whether it holds an aged entry, registered
-block               not first and in an aged bank, used by the ready stage and
-                    registered per entry for the candidate registers
+block               not first and in an aged bank, used by the ready stage
 ==================  ===============================================================
 
-A candidate register that holds a blocked request drops it, and its output is
-masked in the same cycle, unless the column command is the second one of a
-started line. Staging skips blocked writes. A blocked request counts as unable
+A pick also hands its winner's not-first mark to the candidate register, with
+the mark cleared for a write that holds a staging register. A candidate whose
+mark is set and whose bank becomes aged is masked at once and dropped, unless
+it is the second column command of a started line. The mark can only go from
+set to clear while the entry waits, so a stale mark costs a reload and never
+lets a blocked command through. Staging skips blocked writes. A blocked request counts as unable
 to issue in the mode conditions above, so it neither triggers nor keeps a mode,
 and it is not taken as the target of a hold. A hold whose target comes to be
 blocked, because an older request of its bank has become free to issue, is
 given up, and the next hold goes to the oldest aged request that can issue,
 which is always the owner of its bank. The owner's aged flag is set in cycle
-E + ``AGE_CAP`` + 2, with E the cycle in which the owner entered, and a blocked
-request can then issue for two more cycles, so its last command reaches
-``phy_req`` no later than cycle E + ``AGE_CAP`` + 4.
+E + ``AGE_CAP`` + 2, with E the cycle in which the owner entered, and the
+bank's aged bit masks the candidates from the next cycle, so the last command
+of a blocked request reaches ``phy_req`` no later than cycle E + ``AGE_CAP`` + 3.
 
 Write staging
 ~~~~~~~~~~~~~
@@ -398,6 +400,7 @@ ROB data              64 lines per pseudo-channel                       two 1R1W
 forward buffer        4 lines                                           flops
 write staging         2 encoded lines per pseudo-channel                flops
 scheduler queues      2 x 2 x QUEUE_DEPTH entries                       flops with CAM compare
+read and write order  QUEUE_DEPTH x QUEUE_DEPTH bits per PC             flops
 ====================  ================================================  ===============================
 
 The RAM wrapper keeps arrays up to 4,096 bits in flops and maps larger arrays
