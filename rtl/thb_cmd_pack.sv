@@ -103,6 +103,12 @@ module thb_cmd_pack
 
   logic                         row_turn;
   logic                         col_turn;
+  logic         [   NUM_PC-1:0] act_placed;
+  logic         [   NUM_PC-1:0] act_missed;
+  logic         [   NUM_PC-1:0] col_placed;
+  logic         [   NUM_PC-1:0] col_missed;
+  logic                         row_pass;
+  logic                         col_pass;
   row_vec_t                     row_offer;
   col_vec_t                     col_offer;
   row_vec_t                     row_is_act;
@@ -212,6 +218,21 @@ module thb_cmd_pack
   assign row_issue = row_pick0 | row_pick1;
   assign col_issue = col_pick0 | col_pick1;
 
+  // contests between the PCs, ACTs on the row bus
+  assign act_placed = {row_issue[RC_ACT1], row_issue[RC_ACT0]};
+  assign col_placed = {col_issue[CC_PC1], col_issue[CC_PC0]};
+
+  always_comb begin
+    act_missed[0] = row_offer[RC_ACT0] && (row_legal[0][RC_ACT0] || row_legal[1][RC_ACT0]);
+    act_missed[1] = row_offer[RC_ACT1] && (row_legal[0][RC_ACT1] || row_legal[1][RC_ACT1]);
+    col_missed[0] = col_offer[CC_PC0] && (col_legal[0][CC_PC0] || col_legal[1][CC_PC0]);
+    col_missed[1] = col_offer[CC_PC1] && (col_legal[0][CC_PC1] || col_legal[1][CC_PC1]);
+    act_missed = act_missed & ~act_placed;
+    col_missed = col_missed & ~col_placed;
+    row_pass = act_placed[row_turn] && act_missed[!row_turn];
+    col_pass = col_placed[col_turn] && col_missed[!col_turn];
+  end
+
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       logic [$bits(thb_row_slot_t)-1:0] row_bits;
@@ -231,13 +252,19 @@ module thb_cmd_pack
     end
   end
 
-  // PC turn alternates every cycle
+  // the turn of a bus passes to a PC whose allowed offer lost to the other PC
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_turn <= 1'b0;
-      col_turn <= 1'b0;
-    end else begin
+    end else if (row_pass) begin
       row_turn <= !row_turn;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_turn <= 1'b0;
+    end else if (col_pass) begin
       col_turn <= !col_turn;
     end
   end
@@ -255,6 +282,16 @@ module thb_cmd_pack
     assert property (@(posedge clk) disable iff (!rst_n)
         (col_pick[s] & ~(col_offer & col_legal[s])) == '0);
   end
+
+  // the turn holder is never passed over while it can take slot 0
+  a_row_turn_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !row_offer[RC_MAINT] && !row_offer[RC_INIT] && row_offer[row_turn ? RC_ACT1 : RC_ACT0] &&
+      row_legal[0][row_turn ? RC_ACT1 : RC_ACT0] |-> row_issue[row_turn ? RC_ACT1 : RC_ACT0]);
+  a_col_turn_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_pick0 == '0 && !col_offer[CC_INIT] && col_offer[col_turn ? CC_PC1 : CC_PC0] &&
+      col_legal[0][col_turn ? CC_PC1 : CC_PC0] |-> col_issue[col_turn ? CC_PC1 : CC_PC0]);
 
   a_row_once :
   assert property (@(posedge clk) disable iff (!rst_n) (row_pick0 & row_pick1) == '0);
