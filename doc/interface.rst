@@ -408,7 +408,8 @@ its own turn, and both start at PC0 after reset. A pseudo-channel takes the
 turn when its scheduler offered a command that the rules allowed in a slot of
 the cycle and that was not placed, while a command of the other pseudo-channel
 was placed. On the row bus only ACTs count for this, and on the column bus RD,
-RDA, WR and WRA. The turns bound the difference between the pseudo-channels as
+RDA, WR and WRA. A read that waits for a free tag (see `Read data`_) counts as
+not offered. The turns bound the difference between the pseudo-channels as
 follows, counted on ``phy_req`` over any window of consecutive cycles in which
 refresh is disabled, no init or power command is placed and the stated
 condition holds in every cycle:
@@ -1017,6 +1018,14 @@ idle read latency           one read hitting an open row, no other traffic, no  
 The streaming figure is also reported in all-bank mode, and the idle latency
 to a closed bank, which adds ceil(tRCD/2) cycles, is reported beside the
 open-row figure.
+
+Writes are held to the streaming figure too. INCR writes of full sequential
+lines over both pseudo-channels, in non-ECC mode or in ECC mode with every
+strobe set, measured like the streaming target with ``wdata`` slots in place of
+read data slots, must reach at least 90% with all-bank refresh. The write path
+sustains a WR in every cycle on each pseudo-channel for WL up to 12 in non-ECC
+mode and up to 10 in ECC mode, with the reference values of the other timings.
+A larger WL lowers the write rate and leaves the data correct.
 
 A lone write to a closed bank, with no other traffic and no refresh due or
 running, reaches the PHY within these bounds, counted from the W handshake of
