@@ -167,13 +167,22 @@ the second command of a line already started are exempt.
 Write staging
 ~~~~~~~~~~~~~
 
-Each pseudo-channel has two staging registers in the command path. The
+Each pseudo-channel has twelve staging registers in the command path. The
 scheduler loads an idle one for the oldest write whose chain predecessor has
 issued, and never loads the same register in two consecutive cycles. In ECC
 mode the atoms that are not full are merge atoms. For each, an RMW read (a RD
 tagged with the staging register) is offered. A WR is offered only when its
 staging register is ready. Staging never waits for a write that cannot issue,
 because holders are exempt from the age block.
+
+A register is held from its load until the last write data of its line has
+been sent. Over that time the line is read from the WDB, encoded, waits for
+its WRs and waits WL for its data slots, which at the reference timings takes
+more than ten cycles, so about six registers are busy while WRs issue every
+cycle. A write precharges or opens a row only once it holds a register, so the
+remaining registers set how early a page switch can start. With twelve, enough
+lines are staged ahead of the WR in issue to hide tRP + tRCD of the reference
+set behind the WRs of the open page.
 
 Timing engine
 -------------
@@ -202,14 +211,34 @@ Command and data path
 
 The packer places at most one row and one column command per slot, using only
 the timing engine's answers. Refresh and power commands and init commands come
-first, then the schedulers. When both pseudo-channels offer a column command,
-they take alternate slots. The slot after an ACT on the row bus stays empty.
+first, then the schedulers. The slot after an ACT on the row bus stays empty.
+When the commands of both pseudo-channels want the same slot, the turn of the
+bus decides. Each bus has a turn register, which passes to the other
+pseudo-channel only when that pseudo-channel had an allowed command (an ACT on
+the row bus) that lost to a placed one of the turn holder. A loser therefore
+wins its next contest, and the pseudo-channels never drift apart by more than
+one command while both keep offering.
 
 Write data is placed at WL from the staging registers through a small queue of
 scheduled sends per pseudo-channel, so no delay line of WL cycles of data is
 needed. At most ceil((WL + 2) / 2) + 1 writes per pseudo-channel are in flight
-between issue and data. Read capture keeps a tag FIFO per pseudo-channel,
-pushed when a RD issues and popped when its atom arrives. A captured atom goes
+between issue and data. Each atom of a staging register keeps 32 mask bits,
+which hold the strobes until the atom is encoded and its check bits after
+that, so a line takes 576 flops in either mode. The merge under the strobes
+and the poison rule are both done before the encode. Each pseudo-channel
+encodes one atom a cycle. A full atom is encoded from the WDB line as it
+arrives, and any other atom is chosen one cycle ahead of its encode, which
+keeps the search over the staging registers out of the encoder path.
+
+The WDB read port returns one line a cycle, and at the full write rate both
+pseudo-channels together need a line in every cycle. The port grants forward
+copies and staging fills in turn when both wait, so each forward copy delays a
+fill by one cycle. The fills of the staging registers are taken round robin,
+and so are the WDB releases, one a cycle.
+
+Read capture keeps a tag FIFO of 32 reads per pseudo-channel, pushed when a RD
+issues and popped when its atom arrives, which sets the RL limit of full-rate
+reads given in the interface specification. A captured atom goes
 through the ECC decoder in one registered stage and is assembled into a line.
 A line goes to the ROB, and an RMW atom is merged into its staging register
 under the strobes.
@@ -353,7 +382,8 @@ AR and AW queues      64 and 32 bursts                                  flops
 WDB                   32 lines of 512 data and 64 strobe bits           1R1W RAM
 ROB data              64 lines per pseudo-channel                       two 1R1W RAMs of 64 x 512
 forward buffer        4 lines                                           flops
-write staging         2 encoded lines per pseudo-channel                flops
+write staging         12 lines per pseudo-channel of 512 data and 64    flops
+                      strobe or check bits
 scheduler queues      2 x 2 x QUEUE_DEPTH entries                       flops with CAM compare
 ====================  ================================================  ===============================
 

@@ -50,7 +50,7 @@ module thb_cmd_path
 );
 
   localparam int unsigned TAG_DEPTH = 32;
-  localparam int unsigned FETCH_SOURCES = NUM_PC * STAGES_PER_PC;
+  localparam int unsigned FETCH_SOURCES = NUM_PC << STAGE_IDX_WIDTH;
   localparam int unsigned FETCH_IDX_WIDTH = $clog2(FETCH_SOURCES);
 
   // an RMW error takes its address from the read tag, so the staging address
@@ -125,11 +125,19 @@ module thb_cmd_path
     end
   end
 
+  thb_slot_data_t [NUM_PC-1:0][    NUM_SLOTS-1:0]                    wdata_next;
+  logic           [NUM_PC-1:0][STAGES_PER_PC-1:0]                    release_pending;
+  logic           [NUM_PC-1:0][STAGES_PER_PC-1:0][WDB_IDX_WIDTH-1:0] release_slot;
+  logic           [NUM_PC-1:0][STAGES_PER_PC-1:0]                    release_take;
+  logic           [NUM_PC-1:0]                                       stage_busy;
+  logic           [NUM_PC-1:0]                                       capture_busy;
+
   // WDB read port, shared by the staging registers of both PCs
   logic [         NUM_PC-1:0][STAGES_PER_PC-1:0]                    fetch_request;
   logic [         NUM_PC-1:0][STAGES_PER_PC-1:0][WDB_IDX_WIDTH-1:0] fetch_slot;
   logic [         NUM_PC-1:0][STAGES_PER_PC-1:0]                    fetch_take;
   logic [  FETCH_SOURCES-1:0]                                       fetch_flat;
+  logic [  FETCH_SOURCES-1:0]                                       release_flat;
   logic [FETCH_IDX_WIDTH-1:0]                                       fetch_next;
   logic [FETCH_IDX_WIDTH-1:0]                                       fetch_pointer;
   logic                                                             fetch_found;
@@ -139,8 +147,20 @@ module thb_cmd_path
   logic [  WDB_IDX_WIDTH-1:0]                                       request_slot;
   logic                                                             fill_valid;
   logic [FETCH_IDX_WIDTH-1:0]                                       fill_source;
+  logic [  WDB_IDX_WIDTH-1:0]                                       take_slot;
 
-  assign fetch_flat = fetch_request;
+  // sources are numbered {pc, stage}, with gaps when the stage count is not a power of two
+  always_comb begin
+    fetch_flat   = '0;
+    release_flat = '0;
+    for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
+      for (int unsigned k = 0; k < STAGES_PER_PC; k++) begin
+        fetch_flat[(pc<<STAGE_IDX_WIDTH)+k]   = fetch_request[pc][k];
+        release_flat[(pc<<STAGE_IDX_WIDTH)+k] = release_pending[pc][k];
+      end
+    end
+  end
+
   assign fetch_load = !request_valid || wdb_rd_ready;
 
   // round robin from the pointer
@@ -159,6 +179,12 @@ module thb_cmd_path
     if (fetch_load && fetch_found) begin
       fetch_take[fetch_next>>STAGE_IDX_WIDTH][fetch_next[STAGE_IDX_WIDTH-1:0]] = 1'b1;
     end
+    take_slot = '0;
+    for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
+      for (int unsigned k = 0; k < STAGES_PER_PC; k++) begin
+        take_slot |= fetch_slot[pc][k] & {WDB_IDX_WIDTH{fetch_take[pc][k]}};
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -174,7 +200,7 @@ module thb_cmd_path
         request_valid <= fetch_found;
         if (fetch_found) begin
           request_source <= fetch_next;
-          request_slot <= fetch_slot[fetch_next>>STAGE_IDX_WIDTH][fetch_next[STAGE_IDX_WIDTH-1:0]];
+          request_slot <= take_slot;
           fetch_pointer <= fetch_next + 1'b1;
         end
       end
@@ -187,13 +213,6 @@ module thb_cmd_path
   assign wdb_rd_slot  = request_slot;
 
   // write staging and placement per PC
-  thb_slot_data_t [NUM_PC-1:0][    NUM_SLOTS-1:0]                    wdata_next;
-  logic           [NUM_PC-1:0][STAGES_PER_PC-1:0]                    release_pending;
-  logic           [NUM_PC-1:0][STAGES_PER_PC-1:0][WDB_IDX_WIDTH-1:0] release_slot;
-  logic           [NUM_PC-1:0][STAGES_PER_PC-1:0]                    release_take;
-  logic           [NUM_PC-1:0]                                       stage_busy;
-  logic           [NUM_PC-1:0]                                       capture_busy;
-
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
     thb_cmd_stage u_stage (
         .clk            (clk),
@@ -257,31 +276,45 @@ module thb_cmd_path
     );
   end
 
-  // WDB release, one a cycle
+  // WDB release, one a cycle, round robin from the pointer
+  logic [FETCH_IDX_WIDTH-1:0] release_next;
+  logic [FETCH_IDX_WIDTH-1:0] release_pointer;
+  logic                       release_found;
+  logic [  WDB_IDX_WIDTH-1:0] released_slot;
+
   always_comb begin
+    release_found = 1'b0;
+    release_next  = release_pointer;
+    for (int offset = FETCH_SOURCES - 1; offset >= 0; offset--) begin
+      logic [FETCH_IDX_WIDTH-1:0] source;
+      source = release_pointer + FETCH_IDX_WIDTH'(offset);
+      if (release_flat[source]) begin
+        release_found = 1'b1;
+        release_next  = source;
+      end
+    end
     release_take = '0;
-    for (int pc = NUM_PC - 1; pc >= 0; pc--) begin
-      for (int k = STAGES_PER_PC - 1; k >= 0; k--) begin
-        if (release_pending[pc][k]) begin
-          release_take        = '0;
-          release_take[pc][k] = 1'b1;
-        end
+    if (release_found) begin
+      release_take[release_next>>STAGE_IDX_WIDTH][release_next[STAGE_IDX_WIDTH-1:0]] = 1'b1;
+    end
+    released_slot = '0;
+    for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
+      for (int unsigned k = 0; k < STAGES_PER_PC; k++) begin
+        released_slot |= release_slot[pc][k] & {WDB_IDX_WIDTH{release_take[pc][k]}};
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      release_pointer   <= '0;
       wdb_release_valid <= 1'b0;
       wdb_release_slot  <= '0;
     end else begin
-      wdb_release_valid <= |release_take;
-      for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
-        for (int unsigned k = 0; k < STAGES_PER_PC; k++) begin
-          if (release_take[pc][k]) begin
-            wdb_release_slot <= release_slot[pc][k];
-          end
-        end
+      wdb_release_valid <= release_found;
+      if (release_found) begin
+        release_pointer  <= release_next + 1'b1;
+        wdb_release_slot <= released_slot;
       end
     end
   end
@@ -333,6 +366,10 @@ module thb_cmd_path
     assert property (@(posedge clk) disable iff (!rst_n) col_cand[pc].valid |-> col_cand[pc].pc == pc);
   end
 
+  a_one_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fetch_take));
+  a_one_release :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(release_take));
   a_fill_follows_grant :
   assert property (@(posedge clk) disable iff (!rst_n) wdb_rd_data_valid == fill_valid);
   a_request_stable :

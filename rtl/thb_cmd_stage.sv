@@ -40,7 +40,7 @@ module thb_cmd_stage
 
   localparam int unsigned ATOM_BYTES = ATOM_WIDTH / 8;
   localparam int unsigned CW_BYTES = ATOM_BYTES / CODEWORDS_PER_ATOM;
-  localparam int unsigned SEND_DEPTH = STAGES_PER_PC * ATOMS_PER_LINE;
+  localparam int unsigned SEND_DEPTH = ATOMS_PER_LINE << STAGE_IDX_WIDTH;
   localparam int unsigned SEND_IDX_WIDTH = $clog2(SEND_DEPTH);
   localparam int unsigned SEND_COUNT_WIDTH = SEND_IDX_WIDTH + 1;
   localparam int unsigned WORD_DATA_WIDTH = SLOT_DATA_WIDTH;
@@ -59,45 +59,41 @@ module thb_cmd_stage
   logic       [  STAGES_PER_PC-1:0]                                             last_issued;
   logic       [  STAGES_PER_PC-1:0][ATOMS_PER_LINE-1:0][CODEWORDS_PER_ATOM-1:0] read_ue;
   logic       [  STAGES_PER_PC-1:0][ATOMS_PER_LINE-1:0][        ATOM_WIDTH-1:0] data;
-  logic       [  STAGES_PER_PC-1:0][ATOMS_PER_LINE-1:0][        ATOM_BYTES-1:0] strb;
-  logic       [  STAGES_PER_PC-1:0][ATOMS_PER_LINE-1:0][  ATOM_CHECK_WIDTH-1:0] check;
+  logic       [  STAGES_PER_PC-1:0][ATOMS_PER_LINE-1:0][        ATOM_BYTES-1:0] mask;
+
+  // An atom's mask holds its strobes until the atom is encoded and its check bits
+  // after that. The strobes are last read by the merge and the poison rule, and both
+  // are done before the encode.
+  if (ATOM_BYTES != ATOM_CHECK_WIDTH) begin : g_mask_width
+    $error("the strobes and the check bits of an atom must share one field");
+  end
 
   // encoder choice, one atom a cycle
+  logic                                                                         choice_valid;
+  logic       [STAGE_IDX_WIDTH-1:0]                                             choice_stage;
+  logic                                                                         choice_atom;
   logic                                                                         stored_valid;
   logic       [STAGE_IDX_WIDTH-1:0]                                             stored_stage;
   logic                                                                         stored_atom;
+  atom_mask_t [  STAGES_PER_PC-1:0]                                             stored_select;
   logic                                                                         bypass_valid;
   logic                                                                         bypass_atom;
   logic                                                                         encode_valid;
   logic       [STAGE_IDX_WIDTH-1:0]                                             encode_stage;
   logic                                                                         encode_atom;
 
-  always_comb begin
-    stored_valid = 1'b0;
-    stored_stage = '0;
-    stored_atom  = 1'b0;
-    for (int k = STAGES_PER_PC - 1; k >= 0; k--) begin
-      for (int a = ATOMS_PER_LINE - 1; a >= 0; a--) begin
-        if (ecc_enable && held[k] && filled[k] && atoms[k][a] && !merge_wait[k][a] && !encoded[k][a])
-        begin
-          stored_valid = 1'b1;
-          stored_stage = STAGE_IDX_WIDTH'(k);
-          stored_atom  = 1'(a);
-        end
-      end
-    end
-  end
-
   // a full atom is encoded straight from the WDB line as it arrives, which
   // saves a cycle on every write
   always_comb begin
     bypass_valid = 1'b0;
     bypass_atom  = 1'b0;
-    for (int a = ATOMS_PER_LINE - 1; a >= 0; a--) begin
-      if (fill_valid && ecc_enable && atoms[fill_stage][a] && !merge_wait[fill_stage][a] &&
-          !merged[fill_stage][a]) begin
-        bypass_valid = 1'b1;
-        bypass_atom  = 1'(a);
+    for (int k = 0; k < STAGES_PER_PC; k++) begin
+      for (int a = ATOMS_PER_LINE - 1; a >= 0; a--) begin
+        if (fill_valid && fill_stage == STAGE_IDX_WIDTH'(k) && ecc_enable && atoms[k][a] &&
+            !merge_wait[k][a] && !merged[k][a]) begin
+          bypass_valid = 1'b1;
+          bypass_atom  = 1'(a);
+        end
       end
     end
     encode_valid = bypass_valid || stored_valid;
@@ -105,12 +101,57 @@ module thb_cmd_stage
     encode_atom  = bypass_valid ? bypass_atom : stored_atom;
   end
 
+  // Other atoms are chosen a cycle before their encode to keep the search off the encoder path.
+  // The choice skips the atom that is waiting and the one that bypasses in this cycle.
+  always_comb begin
+    choice_valid = 1'b0;
+    choice_stage = '0;
+    choice_atom  = 1'b0;
+    for (int k = STAGES_PER_PC - 1; k >= 0; k--) begin
+      for (int a = ATOMS_PER_LINE - 1; a >= 0; a--) begin
+        logic fill_here;
+        fill_here = fill_valid && fill_stage == STAGE_IDX_WIDTH'(k);
+        if (ecc_enable && held[k] && (filled[k] || fill_here) && atoms[k][a] &&
+            !merge_wait[k][a] && !encoded[k][a] && !stored_select[k][a] &&
+            !(fill_here && bypass_valid && bypass_atom == 1'(a))) begin
+          choice_valid = 1'b1;
+          choice_stage = STAGE_IDX_WIDTH'(k);
+          choice_atom  = 1'(a);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_valid  <= 1'b0;
+      stored_stage  <= '0;
+      stored_atom   <= 1'b0;
+      stored_select <= '0;
+    end else if (!(stored_valid && bypass_valid)) begin
+      stored_valid  <= choice_valid;
+      stored_stage  <= choice_stage;
+      stored_atom   <= choice_atom;
+      stored_select <= '0;
+      if (choice_valid) begin
+        stored_select[choice_stage][choice_atom] <= 1'b1;
+      end
+    end
+  end
+
   // a codeword that read uncorrectable is poisoned unless the strobes cover it
   always_comb begin
-    enc_data = data[stored_stage][stored_atom];
-    for (int unsigned word = 0; word < CODEWORDS_PER_ATOM; word++) begin
-      enc_poison[word] = read_ue[stored_stage][stored_atom][word] &&
-          !(&strb[stored_stage][stored_atom][CW_BYTES*word+:CW_BYTES]);
+    enc_data   = '0;
+    enc_poison = '0;
+    for (int unsigned k = 0; k < STAGES_PER_PC; k++) begin
+      for (int unsigned a = 0; a < ATOMS_PER_LINE; a++) begin
+        if (stored_select[k][a]) begin
+          enc_data |= data[k][a];
+          for (int unsigned word = 0; word < CODEWORDS_PER_ATOM; word++) begin
+            enc_poison[word] |= read_ue[k][a][word] && !(&mask[k][a][CW_BYTES*word+:CW_BYTES]);
+          end
+        end
+      end
     end
     if (bypass_valid) begin
       enc_data   = fill_line.data[ATOM_WIDTH*bypass_atom+:ATOM_WIDTH];
@@ -184,17 +225,22 @@ module thb_cmd_stage
     end
   end
 
+  // slot words, an AND-OR over the stages because the stage count need not be a power of two
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       wdata_next[s].valid = pick[s].valid;
-      wdata_next[s].data =
-          data[pick[s].stage][pick[s].atom][WORD_DATA_WIDTH*pick[s].word+:WORD_DATA_WIDTH];
-      wdata_next[s].dm = ecc_enable ?
-          check[pick[s].stage][pick[s].atom][WORD_MASK_WIDTH*pick[s].word+:WORD_MASK_WIDTH] :
-          ~strb[pick[s].stage][pick[s].atom][WORD_MASK_WIDTH*pick[s].word+:WORD_MASK_WIDTH];
-      if (!pick[s].valid) begin
-        wdata_next[s].data = '0;
-        wdata_next[s].dm   = '0;
+      wdata_next[s].data  = '0;
+      wdata_next[s].dm    = '0;
+      for (int unsigned k = 0; k < STAGES_PER_PC; k++) begin
+        for (int unsigned a = 0; a < ATOMS_PER_LINE; a++) begin
+          if (pick[s].valid && pick[s].stage == STAGE_IDX_WIDTH'(k) && pick[s].atom == 1'(a)) begin
+            wdata_next[s].data |= data[k][a][WORD_DATA_WIDTH*pick[s].word+:WORD_DATA_WIDTH];
+            wdata_next[s].dm   |= mask[k][a][WORD_MASK_WIDTH*pick[s].word+:WORD_MASK_WIDTH];
+          end
+        end
+      end
+      if (pick[s].valid && !ecc_enable) begin
+        wdata_next[s].dm = ~wdata_next[s].dm;
       end
     end
   end
@@ -326,7 +372,7 @@ module thb_cmd_stage
         merge_now = merge_valid && merge_stage == STAGE_IDX_WIDTH'(k) && merge_atom == 1'(a);
         fill_now  = fill_valid && fill_stage == STAGE_IDX_WIDTH'(k);
         for (int unsigned b = 0; b < ATOM_BYTES; b++) begin
-          if (merge_now && !(filled[k] && strb[k][a][b])) begin
+          if (merge_now && !(filled[k] && mask[k][a][b])) begin
             data[k][a][8*b+:8] <= merge_data[8*b+:8];
           end
           if (fill_now && (fill_line.strb[ATOM_BYTES*a+b] || !(merged[k][a] || merge_now))) begin
@@ -334,10 +380,10 @@ module thb_cmd_stage
           end
         end
         if (fill_now) begin
-          strb[k][a] <= fill_line.strb[ATOM_BYTES*a+:ATOM_BYTES];
+          mask[k][a] <= fill_line.strb[ATOM_BYTES*a+:ATOM_BYTES];
         end
         if (encode_valid && encode_stage == STAGE_IDX_WIDTH'(k) && encode_atom == 1'(a)) begin
-          check[k][a] <= enc_check;
+          mask[k][a] <= enc_check;
         end
       end
     end
@@ -365,6 +411,10 @@ module thb_cmd_stage
   a_release_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
       (stage_done & release_pending & ~release_take) == '0);
+  a_stored_waits_encode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stored_valid |-> held[stored_stage] && !encoded[stored_stage][stored_atom] &&
+      $onehot(stored_select));
   a_send_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
       head_due && !(head.odd && head.half_sent) |-> !second_due);

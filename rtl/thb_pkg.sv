@@ -52,8 +52,8 @@ package thb_pkg;
   localparam int unsigned WDB_IDX_WIDTH = $clog2(WDB_DEPTH);
   localparam int unsigned WDB_COUNT_WIDTH = WDB_IDX_WIDTH + 1;
   localparam int unsigned FWD_DEPTH = 4;
-  localparam int unsigned STAGES_PER_PC = 2;
-  localparam int unsigned STAGE_IDX_WIDTH = 1;
+  localparam int unsigned STAGES_PER_PC = 12;
+  localparam int unsigned STAGE_IDX_WIDTH = $clog2(STAGES_PER_PC);
 
   // run-time register widths, all timings in slots (CK)
   localparam int unsigned TIMING_WIDTH = 8;
