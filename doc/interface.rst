@@ -1023,9 +1023,9 @@ Writes are held to the streaming figure too. INCR writes of full sequential
 lines over both pseudo-channels, in non-ECC mode or in ECC mode with every
 strobe set, measured like the streaming target with ``wdata`` slots in place of
 read data slots, must reach at least 90% with all-bank refresh. The write path
-sustains a WR in every cycle on each pseudo-channel for WL up to 12 in non-ECC
-mode and up to 10 in ECC mode, with the reference values of the other timings.
-A larger WL lowers the write rate and leaves the data correct.
+sustains a WR in every cycle on each pseudo-channel for WL up to 12 in either
+mode, with the reference values of the other timings. A larger WL lowers the
+write rate and leaves the data correct.
 
 A lone write to a closed bank, with no other traffic and no refresh due or
 running, reaches the PHY within these bounds, counted from the W handshake of
