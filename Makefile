@@ -57,7 +57,7 @@ elab:
 test:
 	@mkdir -p $(BUILD)/test
 	SIM="$(SIM_RUN)" SEED_OPT="$(SIM_SEED_OPT)" TOP_OPT="$(SIM_TOP_OPT)" BUILD=$(BUILD)/test JOBS=$(JOBS) \
-	  bash dv/run_tests.sh dv/tests.txt
+	  RANDOM_STATE_OPT="$(call SIM_RANDOM_STATE,{seed})" bash dv/run_tests.sh dv/tests.txt
 
 model:
 	bash model/run.sh $(BUILD)/model

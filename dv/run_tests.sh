@@ -1,14 +1,25 @@
 #!/usr/bin/env bash
-# usage: SIM=... SEED_OPT=... TOP_OPT=... BUILD=dir JOBS=n run_tests.sh LIST
+# usage: SIM=... SEED_OPT=... TOP_OPT=... RANDOM_STATE_OPT=... BUILD=dir JOBS=n run_tests.sh LIST
+# RANDOM_STATE_OPT is the simulator's option text for a random register start, with {seed} in
+# place of the seed.
 set -u
 list=$1
 known=dv/known_issues.txt
+case ${RANDOM_STATE_OPT:-} in
+  *{seed}*) export RANDOM_STATE_OPT ;;
+  *) echo "FAIL RANDOM_STATE_OPT must hold the random-state option with {seed}"; exit 1 ;;
+esac
 mkdir -p "$BUILD"
+
+# These top-level runs start from unknown register values, so that the bench's check for
+# unknown outputs after reset has something to find. Every other top-level run starts from a
+# random state drawn from its seed.
+export FOUR_STATE_RUNS="test_smoke_rw.1 test_regs_reset.1"
 
 run_one() {
   local name=$1 seed=$2
   shift 2
-  local tag="$name.$seed" files top param
+  local tag="$name.$seed" files top param state=""
   for param in "$@"; do tag="$tag.${param#-G}"; done
   case $name in
     unit_*)
@@ -18,10 +29,15 @@ run_one() {
     *)
       files=dv/tb.f
       top=tb
+      case " $FOUR_STATE_RUNS " in
+        *" $tag "*) ;;
+        *) state=${RANDOM_STATE_OPT//\{seed\}/$seed} ;;
+      esac
       ;;
   esac
   local log=$BUILD/$tag.log
-  timeout 900 $SIM -f "$files" $TOP_OPT "$top" $SEED_OPT "$seed" "$@" "+TEST=$name" >"$log" 2>&1
+  # shellcheck disable=SC2086
+  timeout 900 $SIM -f "$files" $TOP_OPT "$top" $SEED_OPT "$seed" $state "$@" "+TEST=$name" >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log"; then
     echo "PASS $tag"

@@ -86,10 +86,13 @@ module tb;
 
   tb_if bus (.clk(clk));
 
+  // A two-state start gives rst_n no falling edge at time zero, so the asynchronous reset would
+  // wait for the first clock edge. Reset is therefore asserted with an edge just after time zero.
   initial begin
-    bus.rst_n = 1'b0;
+    bus.rst_n = 1'b1;
     bus.apb_req = '0;
     env.vif = bus;
+    #1 bus.rst_n = 1'b0;
   end
 
   assign rst_n = bus.rst_n;
@@ -166,6 +169,53 @@ module tb;
       else pass_check();
     end
     rst_n_seen <= rst_n;
+  end
+
+  // control outputs known from the first reset on
+  bit reset_applied = 1'b0;
+  always @(posedge clk) begin
+    logic [NUM_PC*NUM_SLOTS-1:0] write_valid;
+    for (int pc = 0; pc < NUM_PC; pc++)
+    for (int s = 0; s < NUM_SLOTS; s++) write_valid[pc*NUM_SLOTS+s] = phy_req.wdata[pc][s].valid;
+    if (rst_n === 1'b0) reset_applied = 1'b1;
+    if (reset_applied) begin
+      if ($isunknown(
+              {
+                axi_rsp.aw_ready,
+                axi_rsp.w_ready,
+                axi_rsp.b_valid,
+                axi_rsp.ar_ready,
+                axi_rsp.r_valid,
+                apb_rsp.pready,
+                phy_req.row[0].cmd,
+                phy_req.row[1].cmd,
+                phy_req.col[0].cmd,
+                phy_req.col[1].cmd,
+                write_valid,
+                phy_req.dram_rst_n,
+                phy_req.cke,
+                irq
+              }
+          ))
+        fail_check($sformatf(
+                   "unknown control output: AW, W and AR ready %b%b%b, B and R valid %b%b, pready %b row %h %h col %h %h wdata valid %b dram_rst_n %b cke %b irq %b",
+                   axi_rsp.aw_ready,
+                   axi_rsp.w_ready,
+                   axi_rsp.ar_ready,
+                   axi_rsp.b_valid,
+                   axi_rsp.r_valid,
+                   apb_rsp.pready,
+                   phy_req.row[0].cmd,
+                   phy_req.row[1].cmd,
+                   phy_req.col[0].cmd,
+                   phy_req.col[1].cmd,
+                   write_valid,
+                   phy_req.dram_rst_n,
+                   phy_req.cke,
+                   irq
+                   ));
+      else pass_check();
+    end
   end
 
   task automatic finish_test();
