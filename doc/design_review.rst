@@ -160,16 +160,16 @@ tests of the testbench unless the row says otherwise.
      - wrong data
      - The front end records the forward against the WDB slot in the cycle of
        the forward pulse.
-     - order.m. The top-level test ``test_dr15_forward_release`` is not
-       written yet.
+     - order.m, ``test_dr15_forward_release`` (reads 0 to 24 cycles behind
+       full writes while a write stream reuses the freed WDB slots)
    * - DR-16
      - A read enters an empty read queue while older writes to its line wait
        in the write queue. The empty-queue bypass loads it into the candidate
        register, and it issues ahead of them.
      - wrong data
      - A request with a pending predecessor is not bypassed.
-     - pipe.m. The top-level test ``test_dr16_bypass_behind_write`` is not
-       written yet.
+     - pipe.m, ``test_dr16_bypass_behind_write`` (a read into an empty
+       read queue after the B of up to three partial writes to its line)
    * - DR-17
      - A request is inserted in the cycle in which its predecessor on the line
        issues its last column command. It links to the predecessor and waits
@@ -179,8 +179,8 @@ tests of the testbench unless the row says otherwise.
      - The new entry sees the issue and is released by it one cycle later,
        because the queues apply issues from a registered report. The model
        shows that this rule is needed.
-     - pipe.m. The top-level test ``test_dr17_insert_at_issue`` (gap between
-       the two requests swept over 0 to 8 cycles) is not written yet.
+     - pipe.m, ``test_dr17_insert_at_issue`` (write and read pairs in every
+       order, gap between the two requests swept over 0 to 8 cycles)
    * - DR-18
      - The ready stage is one cycle old, so the pick can choose the entry in
        the candidate register or one that has just retired, and the candidate
@@ -189,5 +189,5 @@ tests of the testbench unless the row says otherwise.
      - The architecture already makes the pick skip the entry in the candidate
        register and entries that issued in the previous cycle. The model shows
        that both rules are needed.
-     - pipe.m. The top-level test ``test_dr18_back_to_back_picks`` is not
-       written yet.
+     - pipe.m, ``test_dr18_back_to_back_picks`` (row-hit reads issuing every
+       cycle, each line request issued exactly once)

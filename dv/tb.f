@@ -4,6 +4,7 @@
 +incdir+dv/tb
 dv/tb/tb_pkg.sv
 dv/tb/tb_rules_pkg.sv
+dv/tb/tb_order_pkg.sv
 dv/tb/tb_if.sv
 dv/tb/tb_env_pkg.sv
 dv/tb/tb_phy.sv

@@ -5,6 +5,7 @@ module tb;
   import thb_pkg::*;
   import tb_pkg::*;
   import tb_rules_pkg::*;
+  import tb_order_pkg::*;
   import tb_env_pkg::*;
 
   parameter int NUM_BANKS = 16;
@@ -220,6 +221,7 @@ module tb;
 
   task automatic finish_test();
     repeat (20) @(posedge clk);
+    order.finish();
     if (error_count == 0 && check_count > 0) begin
       $display("%0d checks, %0d R beats, %0d reads and %0d writes completed in %0d cycles",
                check_count, model.beats_checked, model.reads_done, model.writes_done, cycle);

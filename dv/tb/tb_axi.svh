@@ -47,6 +47,7 @@ always @(posedge clk) begin
   end else begin
     if (env.ar_busy && axi_rsp.ar_ready === 1'b1) begin
       model.read_accepted(ar_current, cycle);
+      order.accepted(ar_current, cycle);
       if (rules.measure_acts) begin
         tb_location_t location;
         location = decode_line(longint'(ar_current.addr) >> LINE_OFFSET_WIDTH);
@@ -73,6 +74,7 @@ always @(posedge clk) begin
   end else begin
     if (env.aw_busy && axi_rsp.aw_ready === 1'b1) begin
       model.write_accepted(aw_current, cycle);
+      order.accepted(aw_current, cycle);
       env.aw_count++;
       env.aw_busy = 1'b0;
     end
@@ -129,7 +131,12 @@ always @(posedge clk) begin
                   "R valid dropped or payload changed before the handshake");
     end
     if (axi_rsp.r_valid === 1'b1 && r_ready) begin
+      tb_burst finished;
+      finished = null;
+      if (model.reads_by_id.exists(int'(axi_rsp.r.id)) && model.reads_by_id[int'(axi_rsp.r.id)].size() != 0)
+        finished = model.reads_by_id[int'(axi_rsp.r.id)][0];
       model.check_r(int'(axi_rsp.r.id), axi_rsp.r.data, axi_rsp.r.resp, axi_rsp.r.last, cycle);
+      if (finished != null && finished.beats_seen > finished.len) order.read_done(finished);
       env.r_beats++;
       r_stalled = 1'b0;
     end else begin

@@ -3,6 +3,7 @@
 module tb_checker
   import thb_pkg::*;
   import tb_rules_pkg::*;
+  import tb_order_pkg::*;
 (
     input logic         clk,
     input thb_phy_req_t phy_req,
@@ -29,6 +30,7 @@ module tb_checker
 
   always @(posedge clk) begin
     rules.step(phy_req, phy_rsp, irq, count);
+    order.step(phy_req, count);
     count++;
   end
 

@@ -77,6 +77,7 @@ task apply_reset(int cycles);
   repeat (cycles) @(posedge vif.clk);
   flush_axi();
   model.clear();
+  order.clear();
   cattrip_level = 1'b0;
   cattrip_first_cycle = -1;
   parity_first_cycle = -1;

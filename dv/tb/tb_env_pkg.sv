@@ -5,6 +5,7 @@ package tb_env_pkg;
   import thb_pkg::*;
   import tb_pkg::*;
   import tb_rules_pkg::*;
+  import tb_order_pkg::*;
 
   // tests live in a class because one of the simulators copies module tasks into every
   // caller, which made the generated model too large to compile
@@ -17,6 +18,7 @@ package tb_env_pkg;
     `include "tb_env_axi.svh"
     `include "tb_apb.svh"
     `include "tb_tests.svh"
+    `include "tb_tests_order.svh"
     `include "tb_smoke.svh"
     `include "tb_targets.svh"
   endclass

@@ -356,6 +356,7 @@ package tb_pkg;
     longint unsigned t_response;
     bit responded;
     int beats_seen;
+    longint last_column_slot = -1;
 
     function int unsigned bytes_per_beat();
       return 1 << size;

@@ -256,6 +256,10 @@ task run_test(string name);
     "test_target_random_read": test_target_random_read();
     "test_target_act_earliest": test_target_act_earliest();
     "test_target_idle_latency": test_target_idle_latency();
+    "test_dr15_forward_release": test_dr15_forward_release();
+    "test_dr16_bypass_behind_write": test_dr16_bypass_behind_write();
+    "test_dr17_insert_at_issue": test_dr17_insert_at_issue();
+    "test_dr18_back_to_back_picks": test_dr18_back_to_back_picks();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");

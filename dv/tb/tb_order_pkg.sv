@@ -1,0 +1,335 @@
+// the bench mixes int and longint arithmetic freely
+/* verilator lint_off WIDTH */
+package tb_order_pkg;
+
+  import thb_pkg::*;
+  import tb_pkg::*;
+
+  // one line request as the scheduler of its pseudo-channel sees it
+  class tb_line_request;
+    int sequence_number;
+    bit is_write;
+    tb_burst burst;
+    longint unsigned line;
+    tb_location_t location;
+    bit [ATOMS_PER_LINE-1:0] atoms;
+    bit [ATOMS_PER_LINE-1:0] issued;
+    longint unsigned accepted;
+    longint first_slot = -1;
+    longint last_slot = -1;
+    longint ready_slot = -1;
+  endclass
+
+  // Line requests of the bench's AXI traffic, followed to the column commands on the PHY. Used
+  // by tests whose bursts have one beat per line and no error responses.
+  class tb_order_monitor;
+    bit enabled;
+    bit exact_once;
+    int sequence_count;
+    tb_line_request reads[NUM_PC][$];
+    tb_line_request writes[NUM_PC][$];
+    tb_line_request started[NUM_PC];
+    int open_row[NUM_PC][BANK_LIMIT];
+    bit open[NUM_PC][BANK_LIMIT];
+    longint open_since[NUM_PC][BANK_LIMIT];
+
+    // order statistics for the oldest-first rule
+    longint unsigned first_commands;
+    longint unsigned read_firsts;
+    longint unsigned passed_over;
+    longint unsigned forwarded;
+    longint unsigned back_to_back;
+    longint last_column_cycle[NUM_PC];
+    tb_line_request forwarded_reads[$];
+    longint write_slots[longint unsigned][$];
+    int order_lag = 4;
+    bit order_check = 1'b0;
+
+    function new();
+      clear();
+      close_all();
+    endfunction
+
+    function void close_all();
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        for (int bank = 0; bank < BANK_LIMIT; bank++) begin
+          open[pc][bank] = 1'b0;
+          open_row[pc][bank] = -1;
+          open_since[pc][bank] = 0;
+        end
+      end
+    endfunction
+
+    function void clear();
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        reads[pc].delete();
+        writes[pc].delete();
+        started[pc] = null;
+      end
+      sequence_count = 0;
+      first_commands = 0;
+      read_firsts = 0;
+      passed_over = 0;
+      forwarded = 0;
+      forwarded_reads.delete();
+      back_to_back = 0;
+      for (int pc = 0; pc < NUM_PC; pc++) last_column_cycle[pc] = -2;
+      write_slots.delete();
+    endfunction
+
+    function void start(bit exact = 1'b1);
+      clear();
+      enabled = 1'b1;
+      exact_once = exact;
+      order_check = 1'b0;
+    endfunction
+
+    function bit [ATOMS_PER_LINE-1:0] beat_atoms(tb_burst burst, int beat);
+      int low;
+      int high;
+      bit [ATOMS_PER_LINE-1:0] atoms;
+      burst.lanes(beat, low, high);
+      atoms = '0;
+      for (int lane = low; lane <= high; lane++) begin
+        if (!burst.is_write || burst.strb[beat][lane]) atoms[lane/(LINE_BYTES/ATOMS_PER_LINE)] = 1'b1;
+      end
+      return atoms;
+    endfunction
+
+    function void accepted(tb_burst burst, longint unsigned now);
+      if (!enabled || burst.expect_resp != RESP_OKAY) return;
+      for (int beat = 0; beat <= burst.len; beat++) begin
+        tb_line_request request;
+        request = new();
+        request.sequence_number = sequence_count++;
+        request.is_write = burst.is_write;
+        request.burst = burst;
+        request.line = longint'(burst.beat_address(beat)) >> LINE_OFFSET_WIDTH;
+        request.location = decode_line(request.line);
+        request.atoms = beat_atoms(burst, beat);
+        request.issued = '0;
+        request.accepted = now;
+        if (request.atoms == '0) continue;
+        if (burst.is_write) writes[request.location.pc].push_back(request);
+        else reads[request.location.pc].push_back(request);
+      end
+    endfunction
+
+    // a read that never reaches the PHY was forwarded; it leaves with its burst
+    function void read_done(tb_burst burst);
+      if (!enabled) return;
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        for (int i = reads[pc].size() - 1; i >= 0; i--) begin
+          if (reads[pc][i].burst != burst) continue;
+          if (reads[pc][i].issued == '0) begin
+            forwarded++;
+            forwarded_reads.push_back(reads[pc][i]);
+          end
+          reads[pc].delete(i);
+        end
+      end
+    endfunction
+
+    // a write is ordered ahead of a read when its B handshake came before the read's AR
+    function bit ahead_of(tb_line_request write_request, tb_line_request read_request);
+      return write_request.burst.responded &&
+          write_request.burst.t_response < read_request.accepted;
+    endfunction
+
+    function tb_line_request match(bit is_write, int pc, int bank, int row, int atom_col,
+                                   output int index);
+      int count;
+      count = is_write ? writes[pc].size() : reads[pc].size();
+      index = -1;
+      for (int i = 0; i < count; i++) begin
+        tb_line_request request;
+        request = is_write ? writes[pc][i] : reads[pc][i];
+        if (request.location.bank == bank && request.location.row == row &&
+            request.location.col == atom_col / 2 && request.atoms[atom_col%2] &&
+            !request.issued[atom_col%2]) begin
+          index = i;
+          return request;
+        end
+      end
+      return null;
+    endfunction
+
+    // a request waits on an older request of its line that has not finished
+    function bit line_pending(int pc, tb_line_request request);
+      for (int i = 0; i < reads[pc].size(); i++) begin
+        if (reads[pc][i].line == request.line &&
+            reads[pc][i].sequence_number < request.sequence_number)
+          return 1'b1;
+      end
+      for (int i = 0; i < writes[pc].size(); i++) begin
+        if (writes[pc][i].line == request.line && ahead_of(writes[pc][i], request)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // An older read that has been a row hit for order_lag cycles before this first command, and
+    // was accepted at least order_lag cycles before it, counts as passed over. The lag covers the
+    // ready and pick stages and the registers in front of the PHY.
+    function void note_passed_over(int pc, tb_line_request chosen, longint slot);
+      for (int i = 0; i < reads[pc].size(); i++) begin
+        tb_line_request other;
+        int bank;
+        other = reads[pc][i];
+        bank  = other.location.bank;
+        if (other == chosen || other.sequence_number > chosen.sequence_number) continue;
+        if (other.issued != '0 || !open[pc][bank] || open_row[pc][bank] != other.location.row)
+          continue;
+        if (open_since[pc][bank] > slot - 2 * order_lag) continue;
+        if (2 * longint'(other.accepted + order_lag) > slot) continue;
+        if (line_pending(pc, other)) continue;
+        passed_over++;
+        if (order_check)
+          fail_check($sformatf(
+                     "slot %0d PC%0d: read of line %h (request %0d) issued ahead of the older ready read of line %h (request %0d)",
+                     slot,
+                     pc,
+                     chosen.line,
+                     chosen.sequence_number,
+                     other.line,
+                     other.sequence_number
+                     ));
+        return;
+      end
+      if (order_check) pass_check();
+    endfunction
+
+    function void column(thb_col_slot_t cmd, longint slot);
+      int pc;
+      int bank;
+      int row;
+      int index;
+      bit is_write;
+      tb_line_request request;
+      pc = int'(cmd.pc);
+      bank = int'(cmd.bank);
+      row = open_row[pc][bank];
+      if (slot / 2 == last_column_cycle[pc] + 1) back_to_back++;
+      last_column_cycle[pc] = slot / 2;
+      is_write = cmd.cmd inside {COL_WR, COL_WRA};
+      request = match(is_write, pc, bank, row, int'(cmd.col), index);
+      if (request == null) begin
+        if (exact_once)
+          fail_check($sformatf(
+                     "slot %0d %s PC%0d bank %0d row %0d col %0d: no line request waits for it",
+                     slot,
+                     cmd.cmd.name(),
+                     pc,
+                     bank,
+                     row,
+                     cmd.col
+                     ));
+        started[pc] = null;
+        return;
+      end
+
+      // a line's commands go out on consecutive column turns of its PC
+      expect_true(started[pc] == null || started[pc] == request, $sformatf(
+                  "slot %0d PC%0d: a command of line %h between the commands of line %h",
+                  slot,
+                  pc,
+                  request.line,
+                  started[pc] == null ? 0 : started[pc].line
+                  ));
+
+      if (request.issued == '0) begin
+        first_commands++;
+        request.first_slot = slot;
+
+        // a read never issues ahead of a write that was ordered before it
+        if (!is_write) begin
+          read_firsts++;
+          for (int i = 0; i < writes[pc].size(); i++) begin
+            if (writes[pc][i].line == request.line && ahead_of(writes[pc][i], request))
+              fail_check($sformatf(
+                         "slot %0d PC%0d: read of line %h issued before the write it follows (AW cycle %0d, B cycle %0d, AR cycle %0d)",
+                         slot,
+                         pc,
+                         request.line,
+                         writes[pc][i].accepted,
+                         writes[pc][i].burst.t_response,
+                         request.accepted
+                         ));
+            else pass_check();
+          end
+          note_passed_over(pc, request, slot);
+        end
+      end
+      request.issued[int'(cmd.col)%2] = 1'b1;
+      if (is_write) write_slots[request.line].push_back(slot);
+      if (request.issued == request.atoms) begin
+        request.last_slot = slot;
+        request.burst.last_column_slot = slot;
+        started[pc] = null;
+        if (is_write) writes[pc].delete(index);
+        else reads[pc].delete(index);
+      end else started[pc] = request;
+    endfunction
+
+    // bank state is followed from the device reset on, requests only while enabled
+    function void step(thb_phy_req_t req, longint unsigned cycle_index);
+      if (req.dram_rst_n !== 1'b1) begin
+        close_all();
+        return;
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        longint slot;
+        slot = 2 * longint'(cycle_index) + s;
+        case (req.row[s].cmd)
+          ROW_ACT: begin
+            open[req.row[s].pc][req.row[s].bank] = 1'b1;
+            open_row[req.row[s].pc][req.row[s].bank] = int'(req.row[s].row);
+            open_since[req.row[s].pc][req.row[s].bank] = slot + timing.trcd;
+          end
+          ROW_PRE: open[req.row[s].pc][req.row[s].bank] = 1'b0;
+          ROW_PREA: for (int b = 0; b < BANK_LIMIT; b++) open[req.row[s].pc][b] = 1'b0;
+          default: ;
+        endcase
+        if (req.col[s].cmd inside {COL_RD, COL_RDA, COL_WR, COL_WRA}) begin
+          if (enabled) column(req.col[s], slot);
+          if (req.col[s].cmd inside {COL_RDA, COL_WRA}) open[req.col[s].pc][req.col[s].bank] = 1'b0;
+        end
+      end
+    endfunction
+
+    // forwarded reads whose line saw a WR within a few cycles after the AR handshake
+    function int forwarded_at_issue(int window);
+      int count;
+      count = 0;
+      foreach (forwarded_reads[i]) begin
+        longint unsigned line;
+        longint from_slot;
+        line = forwarded_reads[i].line;
+        from_slot = 2 * longint'(forwarded_reads[i].accepted);
+        if (!write_slots.exists(line)) continue;
+        for (int k = 0; k < write_slots[line].size(); k++) begin
+          if (write_slots[line][k] >= from_slot && write_slots[line][k] <= from_slot + 2 * window)
+          begin
+            count++;
+            break;
+          end
+        end
+      end
+      return count;
+    endfunction
+
+    // every request has issued or was forwarded
+    function void finish();
+      int left;
+      if (!enabled) return;
+      left = 0;
+      for (int pc = 0; pc < NUM_PC; pc++) left += writes[pc].size();
+      expect_true(left == 0, $sformatf("%0d write line requests never issued", left));
+      $display(
+          "line order: %0d first column commands, %0d of reads, %0d reads forwarded, %0d older ready reads passed over",
+          first_commands, read_firsts, forwarded, passed_over);
+    endfunction
+  endclass
+
+  tb_order_monitor order = new();
+
+endpackage
