@@ -4,6 +4,7 @@ package tb_order_pkg;
 
   import thb_pkg::*;
   import tb_pkg::*;
+  import tb_rules_pkg::*;
 
   // one line request as the scheduler of its pseudo-channel sees it
   class tb_line_request;
@@ -17,7 +18,7 @@ package tb_order_pkg;
     longint unsigned accepted;
     longint first_slot = -1;
     longint last_slot = -1;
-    longint ready_slot = -1;
+    longint entered_slot = -1;
   endclass
 
   // Line requests of the bench's AXI traffic, followed to the column commands on the PHY. Used
@@ -37,11 +38,17 @@ package tb_order_pkg;
     longint unsigned first_commands;
     longint unsigned read_firsts;
     longint unsigned passed_over;
+    longint unsigned contested;
     longint unsigned forwarded;
     longint unsigned back_to_back;
     longint last_column_cycle[NUM_PC];
     tb_line_request forwarded_reads[$];
     longint write_slots[longint unsigned][$];
+    longint line_released[longint unsigned];
+    tb_line_request line_writes[longint unsigned][$];
+    int age_limit = 256;
+    int queue_depth = 32;
+    tb_line_request rob[$];
     int order_lag = 4;
     bit order_check = 1'b0;
 
@@ -66,22 +73,28 @@ package tb_order_pkg;
         writes[pc].delete();
         started[pc] = null;
       end
+      rob.delete();
       sequence_count = 0;
       first_commands = 0;
       read_firsts = 0;
       passed_over = 0;
+      contested = 0;
       forwarded = 0;
       forwarded_reads.delete();
       back_to_back = 0;
       for (int pc = 0; pc < NUM_PC; pc++) last_column_cycle[pc] = -2;
       write_slots.delete();
+      line_released.delete();
+      line_writes.delete();
     endfunction
 
-    function void start(bit exact = 1'b1);
+    function void start(int age_cap, int depth, bit check = 1'b1, bit exact = 1'b1);
       clear();
       enabled = 1'b1;
       exact_once = exact;
-      order_check = 1'b0;
+      order_check = check;
+      age_limit = age_cap;
+      queue_depth = depth;
     endfunction
 
     function bit [ATOMS_PER_LINE-1:0] beat_atoms(tb_burst burst, int beat);
@@ -110,14 +123,19 @@ package tb_order_pkg;
         request.issued = '0;
         request.accepted = now;
         if (request.atoms == '0) continue;
+        if (burst.is_write) line_writes[request.line].push_back(request);
         if (burst.is_write) writes[request.location.pc].push_back(request);
-        else reads[request.location.pc].push_back(request);
+        else begin
+          reads[request.location.pc].push_back(request);
+          rob.push_back(request);
+        end
       end
     endfunction
 
     // a read that never reaches the PHY was forwarded; it leaves with its burst
     function void read_done(tb_burst burst);
       if (!enabled) return;
+      for (int i = rob.size() - 1; i >= 0; i--) if (rob[i].burst == burst) rob.delete(i);
       for (int pc = 0; pc < NUM_PC; pc++) begin
         for (int i = reads[pc].size() - 1; i >= 0; i--) begin
           if (reads[pc][i].burst != burst) continue;
@@ -167,35 +185,87 @@ package tb_order_pkg;
       return 1'b0;
     endfunction
 
-    // An older read that has been a row hit for order_lag cycles before this first command, and
-    // was accepted at least order_lag cycles before it, counts as passed over. The lag covers the
-    // ready and pick stages and the registers in front of the PHY.
+    // the read may be served from a write of its line instead of the DRAM
+    function bit may_forward(tb_line_request request);
+      if (!line_writes.exists(request.line)) return 1'b0;
+      for (int i = 0; i < line_writes[request.line].size(); i++) begin
+        tb_line_request write_request;
+        write_request = line_writes[request.line][i];
+        if (write_request.accepted > request.accepted) continue;
+        if (write_request.last_slot < 0 || write_request.last_slot >= 2 * longint'(request.accepted))
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // an older request of the bank that may be past the age cap blocks younger ones there
+    function bit bank_aged(int pc, int bank, tb_line_request request, longint slot);
+      for (int i = 0; i < reads[pc].size(); i++) begin
+        if (reads[pc][i].location.bank == bank &&
+            reads[pc][i].sequence_number < request.sequence_number &&
+            2 * longint'(reads[pc][i].accepted + age_limit) <= slot + 2 * order_lag)
+          return 1'b1;
+      end
+      for (int i = 0; i < writes[pc].size(); i++) begin
+        if (writes[pc][i].location.bank == bank &&
+            2 * longint'(writes[pc][i].accepted + age_limit) <= slot + 2 * order_lag)
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // A read is ready when its bank has been open to its row, its line free and the read
+    // accepted for order_lag cycles. The lag covers the insertion, the ready and pick stages and
+    // the registers in front of the PHY.
+    function bit ready_read(int pc, tb_line_request other, longint slot);
+      int bank;
+      bank = other.location.bank;
+      if (other.issued != '0 || !open[pc][bank] || open_row[pc][bank] != other.location.row)
+        return 1'b0;
+      if (open_since[pc][bank] > slot - 2 * order_lag) return 1'b0;
+      if (other.entered_slot < 0 || other.entered_slot > slot - 2 * order_lag) return 1'b0;
+      if (line_pending(pc, other) || may_forward(other)) return 1'b0;
+      if (line_released.exists(other.line) && line_released[other.line] > slot - 2 * order_lag)
+        return 1'b0;
+
+      // an urgent refresh holds new lines back from its banks
+      if (rules.debt[pc] >= refresh_postpone - 1) return 1'b0;
+      if (bank_aged(pc, bank, other, slot)) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // reads of one pseudo-channel that are ready issue oldest first
     function void note_passed_over(int pc, tb_line_request chosen, longint slot);
+      tb_line_request skipped;
+      bit others_ready;
+      skipped = null;
+      others_ready = 1'b0;
       for (int i = 0; i < reads[pc].size(); i++) begin
         tb_line_request other;
-        int bank;
         other = reads[pc][i];
-        bank  = other.location.bank;
-        if (other == chosen || other.sequence_number > chosen.sequence_number) continue;
-        if (other.issued != '0 || !open[pc][bank] || open_row[pc][bank] != other.location.row)
-          continue;
-        if (open_since[pc][bank] > slot - 2 * order_lag) continue;
-        if (2 * longint'(other.accepted + order_lag) > slot) continue;
-        if (line_pending(pc, other)) continue;
-        passed_over++;
-        if (order_check)
-          fail_check($sformatf(
-                     "slot %0d PC%0d: read of line %h (request %0d) issued ahead of the older ready read of line %h (request %0d)",
-                     slot,
-                     pc,
-                     chosen.line,
-                     chosen.sequence_number,
-                     other.line,
-                     other.sequence_number
-                     ));
+        if (other == chosen || !ready_read(pc, other, slot)) continue;
+        others_ready = 1'b1;
+        if (other.sequence_number < chosen.sequence_number && skipped == null) skipped = other;
+      end
+      if (others_ready) contested++;
+      if (skipped == null) begin
+        if (order_check) pass_check();
         return;
       end
-      if (order_check) pass_check();
+      passed_over++;
+      if (order_check)
+        fail_check($sformatf(
+                   "slot %0d PC%0d: read of line %h (request %0d, AR cycle %0d) issued ahead of the older read of line %h (request %0d, AR cycle %0d), a row hit since slot %0d",
+                   slot,
+                   pc,
+                   chosen.line,
+                   chosen.sequence_number,
+                   chosen.accepted,
+                   skipped.line,
+                   skipped.sequence_number,
+                   skipped.accepted,
+                   open_since[pc][skipped.location.bank]
+                   ));
     endfunction
 
     function void column(thb_col_slot_t cmd, longint slot);
@@ -264,10 +334,32 @@ package tb_order_pkg;
       if (request.issued == request.atoms) begin
         request.last_slot = slot;
         request.burst.last_column_slot = slot;
+        line_released[request.line] = slot;
         started[pc] = null;
         if (is_write) writes[pc].delete(index);
         else reads[pc].delete(index);
       end else started[pc] = request;
+    endfunction
+
+    // A read can have entered its queue once fewer than QUEUE_DEPTH older reads of its PC wait
+    // there and it holds one of the 64 ROB slots. Two entries of margin cover the splitter and
+    // the registered queue count.
+    function void note_entries(longint slot);
+      int position;
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        position = 0;
+        for (int i = 0; i < reads[pc].size(); i++) begin
+          if (reads[pc][i].entered_slot < 0 && position < queue_depth - 2 && rob_position(
+                  reads[pc][i]) < 62)
+            reads[pc][i].entered_slot = slot;
+          if (reads[pc][i].issued == '0) position++;
+        end
+      end
+    endfunction
+
+    function int rob_position(tb_line_request request);
+      foreach (rob[i]) if (rob[i] == request) return i;
+      return rob.size();
     endfunction
 
     // bank state is followed from the device reset on, requests only while enabled
@@ -289,6 +381,7 @@ package tb_order_pkg;
           ROW_PREA: for (int b = 0; b < BANK_LIMIT; b++) open[req.row[s].pc][b] = 1'b0;
           default: ;
         endcase
+        if (enabled && s == 0) note_entries(slot);
         if (req.col[s].cmd inside {COL_RD, COL_RDA, COL_WR, COL_WRA}) begin
           if (enabled) column(req.col[s], slot);
           if (req.col[s].cmd inside {COL_RDA, COL_WRA}) open[req.col[s].pc][req.col[s].bank] = 1'b0;
@@ -325,8 +418,8 @@ package tb_order_pkg;
       for (int pc = 0; pc < NUM_PC; pc++) left += writes[pc].size();
       expect_true(left == 0, $sformatf("%0d write line requests never issued", left));
       $display(
-          "line order: %0d first column commands, %0d of reads, %0d reads forwarded, %0d older ready reads passed over",
-          first_commands, read_firsts, forwarded, passed_over);
+          "line order: %0d first column commands, %0d of reads, %0d with another read ready, %0d reads forwarded, %0d older ready reads passed over",
+          first_commands, read_firsts, contested, forwarded, passed_over);
     endfunction
   endclass
 

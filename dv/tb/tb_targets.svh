@@ -260,6 +260,7 @@ task run_test(string name);
     "test_dr16_bypass_behind_write": test_dr16_bypass_behind_write();
     "test_dr17_insert_at_issue": test_dr17_insert_at_issue();
     "test_dr18_back_to_back_picks": test_dr18_back_to_back_picks();
+    "test_oldest_first_reads": test_oldest_first_reads();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");

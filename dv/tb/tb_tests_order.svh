@@ -61,7 +61,7 @@ task test_dr15_forward_release();
   refresh_enable = 1'b0;
   apply_reset(10);
   initialize();
-  order.start();
+  order.start(age_cap, queue_depth);
   targets_done = 1'b0;
   fork
     begin
@@ -108,7 +108,7 @@ endtask
 task test_dr16_bypass_behind_write();
   int behind;
   start();
-  order.start();
+  order.start(age_cap, queue_depth);
   behind = 0;
   for (int trial = 0; trial < 48; trial++) begin
     longint unsigned target;
@@ -162,7 +162,7 @@ task test_dr17_insert_at_issue();
   int kinds[$];
   int reached[4];
   start();
-  order.start();
+  order.start(age_cap, queue_depth);
   for (int kind = 0; kind < 4; kind++) begin
     reached[kind] = 0;
     for (int gap = 0; gap <= 8; gap++) begin
@@ -238,7 +238,7 @@ task test_dr18_back_to_back_picks();
   start();
   for (int pc = 0; pc < NUM_PC; pc++)
   for (int bank = 0; bank < 2; bank++) prefill_lines(line_address(1'(pc), bank, 30, 0), 16);
-  order.start();
+  order.start(age_cap, queue_depth);
   for (int i = 0; i < 2000; i++) begin
     int pc;
     int bank;
@@ -271,4 +271,29 @@ task test_dr18_back_to_back_picks();
   $display("dr18: %0d column commands in the cycle after one of the same PC", order.back_to_back);
   expect_true(order.back_to_back >= 500, $sformatf(
               "%0d column commands back to back, the case needs 500 or more", order.back_to_back));
+endtask
+
+// Reads to one pseudo-channel arrive faster than they issue, mostly hits to two open rows and
+// some misses to two more banks, so the queue holds several ready reads at every pick. The age
+// cap is set out of reach, which leaves the plain oldest-first order.
+task test_oldest_first_reads();
+  default_settings();
+  age_cap = 65535;
+  apply_reset(10);
+  initialize();
+  order.start(age_cap, queue_depth);
+  for (int i = 0; i < 1500; i++) begin
+    int bank;
+    int row;
+    bank = $urandom_range(0, 3);
+    row  = (bank < 2) ? 30 : 31 + $urandom_range(0, 1);
+    read_line(line_address(1'b0, bank, row, $urandom_range(0, 15)), $urandom_range(0, 7));
+    while (ar_queue.size() > 8) @(posedge vif.clk);
+  end
+  wait_idle(40000, "read backlog");
+  $display("oldest first: %0d of %0d reads issued with another read ready", order.contested,
+           order.read_firsts);
+  expect_true(order.contested >= 500, $sformatf(
+              "%0d reads issued with another read ready, the case needs 500 or more",
+              order.contested));
 endtask
