@@ -19,6 +19,7 @@ package tb_env_pkg;
     `include "tb_apb.svh"
     `include "tb_tests.svh"
     `include "tb_tests_order.svh"
+    `include "tb_tests_sched.svh"
     `include "tb_smoke.svh"
     `include "tb_targets.svh"
   endclass

@@ -18,7 +18,18 @@ package tb_order_pkg;
     longint unsigned accepted;
     longint first_slot = -1;
     longint last_slot = -1;
-    longint entered_slot = -1;
+    longint ready_since = -1;
+  endclass
+
+  // a command to the watched bank
+  class tb_bank_event;
+    longint slot;
+    bit is_column;
+    thb_row_cmd_e row_cmd;
+    thb_col_cmd_e col_cmd;
+    int row;
+    tb_line_request request;
+    bit first;
   endclass
 
   // Line requests of the bench's AXI traffic, followed to the column commands on the PHY. Used
@@ -47,10 +58,12 @@ package tb_order_pkg;
     longint line_released[longint unsigned];
     tb_line_request line_writes[longint unsigned][$];
     int age_limit = 256;
-    int queue_depth = 32;
-    tb_line_request rob[$];
-    int order_lag = 4;
+    int window = 13;
     bit order_check = 1'b0;
+    tb_line_request firsts_now[$];
+    int watch_pc = -1;
+    int watch_bank = -1;
+    tb_bank_event bank_log[$];
 
     function new();
       clear();
@@ -73,7 +86,8 @@ package tb_order_pkg;
         writes[pc].delete();
         started[pc] = null;
       end
-      rob.delete();
+      firsts_now.delete();
+      bank_log.delete();
       sequence_count = 0;
       first_commands = 0;
       read_firsts = 0;
@@ -88,13 +102,18 @@ package tb_order_pkg;
       line_writes.delete();
     endfunction
 
-    function void start(int age_cap, int depth, bit check = 1'b1, bit exact = 1'b1);
+    // P of the selection order: the pipeline and the longest wait in the candidate register
+    function void start(int age_cap, bit check = 1'b1, bit exact = 1'b1);
+      int longest;
       clear();
       enabled = 1'b1;
       exact_once = exact;
       order_check = check;
       age_limit = age_cap;
-      queue_depth = depth;
+      longest = timing.trcd;
+      if (timing.trtw > longest) longest = timing.trtw;
+      if (timing.wl + 2 + timing.twtr > longest) longest = timing.wl + 2 + timing.twtr;
+      window = 6 + (longest + 1) / 2;
     endfunction
 
     function bit [ATOMS_PER_LINE-1:0] beat_atoms(tb_burst burst, int beat);
@@ -125,17 +144,13 @@ package tb_order_pkg;
         if (request.atoms == '0) continue;
         if (burst.is_write) line_writes[request.line].push_back(request);
         if (burst.is_write) writes[request.location.pc].push_back(request);
-        else begin
-          reads[request.location.pc].push_back(request);
-          rob.push_back(request);
-        end
+        else reads[request.location.pc].push_back(request);
       end
     endfunction
 
     // a read that never reaches the PHY was forwarded; it leaves with its burst
     function void read_done(tb_burst burst);
       if (!enabled) return;
-      for (int i = rob.size() - 1; i >= 0; i--) if (rob[i].burst == burst) rob.delete(i);
       for (int pc = 0; pc < NUM_PC; pc++) begin
         for (int i = reads[pc].size() - 1; i >= 0; i--) begin
           if (reads[pc][i].burst != burst) continue;
@@ -172,80 +187,91 @@ package tb_order_pkg;
       return null;
     endfunction
 
-    // a request waits on an older request of its line that has not finished
+    // an older read of the line that has not finished
     function bit line_pending(int pc, tb_line_request request);
       for (int i = 0; i < reads[pc].size(); i++) begin
         if (reads[pc][i].line == request.line &&
             reads[pc][i].sequence_number < request.sequence_number)
           return 1'b1;
       end
-      for (int i = 0; i < writes[pc].size(); i++) begin
-        if (writes[pc][i].line == request.line && ahead_of(writes[pc][i], request)) return 1'b1;
-      end
       return 1'b0;
     endfunction
 
-    // the read may be served from a write of its line instead of the DRAM
-    function bit may_forward(tb_line_request request);
+    // The entry order of a read and a write is not seen at the ports, so a read whose line has
+    // a write pending, or finished since the read's AR, may wait for it or be forwarded from it.
+    function bit line_write_near(tb_line_request request);
       if (!line_writes.exists(request.line)) return 1'b0;
       for (int i = 0; i < line_writes[request.line].size(); i++) begin
         tb_line_request write_request;
         write_request = line_writes[request.line][i];
-        if (write_request.accepted > request.accepted) continue;
         if (write_request.last_slot < 0 || write_request.last_slot >= 2 * longint'(request.accepted))
           return 1'b1;
       end
       return 1'b0;
     endfunction
 
-    // an older request of the bank that may be past the age cap blocks younger ones there
-    function bit bank_aged(int pc, int bank, tb_line_request request, longint slot);
+    // An older request of the bank that may be aged may own it. A request enters 2 or more
+    // cycles after its AR and 1 or more after its W, so its AXI handshake bounds its age.
+    function bit bank_owned(int pc, tb_line_request request, longint cycle_index);
+      int bank;
+      bank = request.location.bank;
       for (int i = 0; i < reads[pc].size(); i++) begin
         if (reads[pc][i].location.bank == bank &&
             reads[pc][i].sequence_number < request.sequence_number &&
-            2 * longint'(reads[pc][i].accepted + age_limit) <= slot + 2 * order_lag)
+            longint'(reads[pc][i].accepted + age_limit) <= cycle_index)
           return 1'b1;
       end
       for (int i = 0; i < writes[pc].size(); i++) begin
         if (writes[pc][i].location.bank == bank &&
-            2 * longint'(writes[pc][i].accepted + age_limit) <= slot + 2 * order_lag)
+            longint'(writes[pc][i].accepted + age_limit) <= cycle_index)
           return 1'b1;
       end
       return 1'b0;
     endfunction
 
-    // A read is ready when its bank has been open to its row, its line free and the read
-    // accepted for order_lag cycles. The lag covers the insertion, the ready and pick stages and
-    // the registers in front of the PHY.
-    function bit ready_read(int pc, tb_line_request other, longint slot);
-      int bank;
-      bank = other.location.bank;
-      if (other.issued != '0 || !open[pc][bank] || open_row[pc][bank] != other.location.row)
-        return 1'b0;
-      if (open_since[pc][bank] > slot - 2 * order_lag) return 1'b0;
-      if (other.entered_slot < 0 || other.entered_slot > slot - 2 * order_lag) return 1'b0;
-      if (line_pending(pc, other) || may_forward(other)) return 1'b0;
-      if (line_released.exists(other.line) && line_released[other.line] > slot - 2 * order_lag)
-        return 1'b0;
-
-      // an urgent refresh holds new lines back from its banks
-      if (rules.debt[pc] >= refresh_postpone - 1) return 1'b0;
-      if (bank_aged(pc, bank, other, slot)) return 1'b0;
-      return 1'b1;
+    // aged requests in different banks do not order each other
+    function bit may_be_aged(tb_line_request request, longint cycle_index);
+      return longint'(request.accepted + age_limit) <= cycle_index;
     endfunction
 
-    // reads of one pseudo-channel that are ready issue oldest first
-    function void note_passed_over(int pc, tb_line_request chosen, longint slot);
+    // ready as the selection order defines it, given the commands up to this cycle
+    function bit ready_read(int pc, tb_line_request request, longint cycle_index);
+      int bank;
+      bank = request.location.bank;
+      if (request.issued != '0 || !open[pc][bank] || open_row[pc][bank] != request.location.row)
+        return 1'b0;
+      if (open_since[pc][bank] > 2 * cycle_index) return 1'b0;
+      if (line_pending(pc, request) || line_write_near(request)) return 1'b0;
+      if (refresh_enable && rules.debt[pc] >= refresh_postpone - 1) return 1'b0;
+      return !bank_owned(pc, request, cycle_index);
+    endfunction
+
+    function void update_ready(longint cycle_index);
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        for (int i = 0; i < reads[pc].size(); i++) begin
+          if (!ready_read(pc, reads[pc][i], cycle_index)) reads[pc][i].ready_since = -1;
+          else if (reads[pc][i].ready_since < 0) reads[pc][i].ready_since = cycle_index;
+        end
+      end
+    endfunction
+
+    // an older read that was ready for the whole window issues first
+    function void check_order(tb_line_request chosen, longint cycle_index);
+      int pc;
       tb_line_request skipped;
       bit others_ready;
+      pc = chosen.location.pc;
       skipped = null;
       others_ready = 1'b0;
       for (int i = 0; i < reads[pc].size(); i++) begin
         tb_line_request other;
         other = reads[pc][i];
-        if (other == chosen || !ready_read(pc, other, slot)) continue;
+        if (other == chosen || other.ready_since < 0) continue;
         others_ready = 1'b1;
-        if (other.sequence_number < chosen.sequence_number && skipped == null) skipped = other;
+        if (other.sequence_number < chosen.sequence_number &&
+            other.ready_since <= cycle_index - window && skipped == null &&
+            !(may_be_aged(other, cycle_index) && may_be_aged(chosen, cycle_index)))
+          skipped = other;
       end
       if (others_ready) contested++;
       if (skipped == null) begin
@@ -255,8 +281,8 @@ package tb_order_pkg;
       passed_over++;
       if (order_check)
         fail_check($sformatf(
-                   "slot %0d PC%0d: read of line %h (request %0d, AR cycle %0d) issued ahead of the older read of line %h (request %0d, AR cycle %0d), a row hit since slot %0d",
-                   slot,
+                   "cycle %0d PC%0d: read of line %h (request %0d, AR cycle %0d) issued ahead of the older read of line %h (request %0d, AR cycle %0d), ready since cycle %0d",
+                   cycle_index,
                    pc,
                    chosen.line,
                    chosen.sequence_number,
@@ -264,7 +290,7 @@ package tb_order_pkg;
                    skipped.line,
                    skipped.sequence_number,
                    skipped.accepted,
-                   open_since[pc][skipped.location.bank]
+                   skipped.ready_since
                    ));
     endfunction
 
@@ -306,6 +332,18 @@ package tb_order_pkg;
                   started[pc] == null ? 0 : started[pc].line
                   ));
 
+      if (pc == watch_pc && bank == watch_bank) begin
+        tb_bank_event event_entry;
+        event_entry = new();
+        event_entry.slot = slot;
+        event_entry.is_column = 1'b1;
+        event_entry.col_cmd = cmd.cmd;
+        event_entry.row = row;
+        event_entry.request = request;
+        event_entry.first = (request.issued == '0);
+        bank_log.push_back(event_entry);
+      end
+
       if (request.issued == '0) begin
         first_commands++;
         request.first_slot = slot;
@@ -326,7 +364,7 @@ package tb_order_pkg;
                          ));
             else pass_check();
           end
-          note_passed_over(pc, request, slot);
+          firsts_now.push_back(request);
         end
       end
       request.issued[int'(cmd.col)%2] = 1'b1;
@@ -341,27 +379,6 @@ package tb_order_pkg;
       end else started[pc] = request;
     endfunction
 
-    // A read can have entered its queue once fewer than QUEUE_DEPTH older reads of its PC wait
-    // there and it holds one of the 64 ROB slots. Two entries of margin cover the splitter and
-    // the registered queue count.
-    function void note_entries(longint slot);
-      int position;
-      for (int pc = 0; pc < NUM_PC; pc++) begin
-        position = 0;
-        for (int i = 0; i < reads[pc].size(); i++) begin
-          if (reads[pc][i].entered_slot < 0 && position < queue_depth - 2 && rob_position(
-                  reads[pc][i]) < 62)
-            reads[pc][i].entered_slot = slot;
-          if (reads[pc][i].issued == '0) position++;
-        end
-      end
-    endfunction
-
-    function int rob_position(tb_line_request request);
-      foreach (rob[i]) if (rob[i] == request) return i;
-      return rob.size();
-    endfunction
-
     // bank state is followed from the device reset on, requests only while enabled
     function void step(thb_phy_req_t req, longint unsigned cycle_index);
       if (req.dram_rst_n !== 1'b1) begin
@@ -371,6 +388,19 @@ package tb_order_pkg;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         longint slot;
         slot = 2 * longint'(cycle_index) + s;
+        if (enabled && req.row[s].cmd inside {ROW_ACT, ROW_PRE, ROW_PREA} &&
+            int'(req.row[s].pc) == watch_pc &&
+            (req.row[s].cmd == ROW_PREA || int'(req.row[s].bank) == watch_bank)) begin
+          tb_bank_event event_entry;
+          event_entry = new();
+          event_entry.slot = slot;
+          event_entry.is_column = 1'b0;
+          event_entry.row_cmd = req.row[s].cmd;
+          event_entry.row = (req.row[s].cmd == ROW_ACT) ? int'(req.row[s].row) :
+              open_row[watch_pc][watch_bank];
+          event_entry.request = null;
+          bank_log.push_back(event_entry);
+        end
         case (req.row[s].cmd)
           ROW_ACT: begin
             open[req.row[s].pc][req.row[s].bank] = 1'b1;
@@ -381,16 +411,20 @@ package tb_order_pkg;
           ROW_PREA: for (int b = 0; b < BANK_LIMIT; b++) open[req.row[s].pc][b] = 1'b0;
           default: ;
         endcase
-        if (enabled && s == 0) note_entries(slot);
         if (req.col[s].cmd inside {COL_RD, COL_RDA, COL_WR, COL_WRA}) begin
           if (enabled) column(req.col[s], slot);
           if (req.col[s].cmd inside {COL_RDA, COL_WRA}) open[req.col[s].pc][req.col[s].bank] = 1'b0;
         end
       end
+      if (enabled) begin
+        update_ready(longint'(cycle_index));
+        foreach (firsts_now[i]) check_order(firsts_now[i], longint'(cycle_index));
+        firsts_now.delete();
+      end
     endfunction
 
     // forwarded reads whose line saw a WR within a few cycles after the AR handshake
-    function int forwarded_at_issue(int window);
+    function int forwarded_at_issue(int cycles);
       int count;
       count = 0;
       foreach (forwarded_reads[i]) begin
@@ -400,7 +434,7 @@ package tb_order_pkg;
         from_slot = 2 * longint'(forwarded_reads[i].accepted);
         if (!write_slots.exists(line)) continue;
         for (int k = 0; k < write_slots[line].size(); k++) begin
-          if (write_slots[line][k] >= from_slot && write_slots[line][k] <= from_slot + 2 * window)
+          if (write_slots[line][k] >= from_slot && write_slots[line][k] <= from_slot + 2 * cycles)
           begin
             count++;
             break;

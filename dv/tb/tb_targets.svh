@@ -43,6 +43,7 @@ task test_target_streaming();
   refresh_per_bank = 1'b1;
   apply_reset(10);
   initialize();
+  order.start(age_cap);
   stream_reads(line_address(1'b0, 0, 64, 0), window, 200, utilization);
   report_target("streaming_per_bank", 100.0 * utilization, 90.0, 1'b1, "%");
   expect_true(rules.refresh_commands[0] > 0 && rules.refresh_commands[1] > 0,
@@ -67,6 +68,7 @@ task test_target_random_read();
   page_policy = PAGE_ADAPTIVE;
   apply_reset(10);
   initialize();
+  order.start(age_cap);
   window = 6000;
   start_cycle = cycle + 1000;
   start_acts = 0;
@@ -261,6 +263,7 @@ task run_test(string name);
     "test_dr17_insert_at_issue": test_dr17_insert_at_issue();
     "test_dr18_back_to_back_picks": test_dr18_back_to_back_picks();
     "test_oldest_first_reads": test_oldest_first_reads();
+    "test_age_cap_order": test_age_cap_order();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");

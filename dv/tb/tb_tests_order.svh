@@ -61,7 +61,7 @@ task test_dr15_forward_release();
   refresh_enable = 1'b0;
   apply_reset(10);
   initialize();
-  order.start(age_cap, queue_depth);
+  order.start(age_cap);
   targets_done = 1'b0;
   fork
     begin
@@ -108,7 +108,7 @@ endtask
 task test_dr16_bypass_behind_write();
   int behind;
   start();
-  order.start(age_cap, queue_depth);
+  order.start(age_cap);
   behind = 0;
   for (int trial = 0; trial < 48; trial++) begin
     longint unsigned target;
@@ -162,7 +162,7 @@ task test_dr17_insert_at_issue();
   int kinds[$];
   int reached[4];
   start();
-  order.start(age_cap, queue_depth);
+  order.start(age_cap);
   for (int kind = 0; kind < 4; kind++) begin
     reached[kind] = 0;
     for (int gap = 0; gap <= 8; gap++) begin
@@ -238,7 +238,7 @@ task test_dr18_back_to_back_picks();
   start();
   for (int pc = 0; pc < NUM_PC; pc++)
   for (int bank = 0; bank < 2; bank++) prefill_lines(line_address(1'(pc), bank, 30, 0), 16);
-  order.start(age_cap, queue_depth);
+  order.start(age_cap);
   for (int i = 0; i < 2000; i++) begin
     int pc;
     int bank;
@@ -281,7 +281,7 @@ task test_oldest_first_reads();
   age_cap = 65535;
   apply_reset(10);
   initialize();
-  order.start(age_cap, queue_depth);
+  order.start(age_cap);
   for (int i = 0; i < 1500; i++) begin
     int bank;
     int row;
