@@ -158,6 +158,27 @@ module tb;
 
   `include "tb_axi.svh"
 
+  // Scheduler offers that the timing engine allows in a slot, taken from the unit interface of
+  // the top level. A command placed in cycle n is on phy_req in cycle n + 1, so the monitor
+  // gets the offers one cycle late.
+  bit act_offer_now[NUM_PC];
+  bit column_offer_now[NUM_PC];
+  always @(negedge clk) begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      int row_index;
+      int column_index;
+      row_index = (pc == 0) ? RC_ACT0 : RC_ACT1;
+      column_index = (pc == 0) ? CC_PC0 : CC_PC1;
+      order.act_offer[pc] = act_offer_now[pc];
+      order.column_offer[pc] = column_offer_now[pc];
+      act_offer_now[pc] = u_dut.row_cand[row_index].valid === 1'b1 &&
+          u_dut.row_cand[row_index].cmd == ROW_ACT && u_dut.row_ok[row_index] != '0;
+      column_offer_now[pc] = u_dut.col_cand[column_index].valid === 1'b1 &&
+          u_dut.col_cand[column_index].cmd inside {COL_RD, COL_RDA, COL_WR, COL_WRA} &&
+          u_dut.col_ok[column_index] != '0;
+    end
+  end
+
   // reset, ready and valid quiet during reset and the cycle after
   logic rst_n_seen = 1'b0;
   always @(posedge clk) begin

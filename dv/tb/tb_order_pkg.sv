@@ -32,6 +32,67 @@ package tb_order_pkg;
     bit first;
   endclass
 
+  // Difference between the pseudo-channels over runs of cycles in which both offer an allowed
+  // command on one bus. Every window inside a run must keep the counts within one.
+  class tb_turn_tracker;
+    string bus;
+    bit in_run;
+    int difference;
+    int run_min;
+    int run_max;
+    longint run_length;
+    longint longest_run;
+    longint cycles_held;
+    int worst;
+    int reports;
+
+    function new(string name);
+      bus = name;
+      clear();
+    endfunction
+
+    function void clear();
+      in_run = 1'b0;
+      longest_run = 0;
+      cycles_held = 0;
+      worst = 0;
+      reports = 0;
+    endfunction
+
+    function void step(bit held, int placed0, int placed1, longint cycle_index);
+      if (!held) begin
+        in_run = 1'b0;
+        return;
+      end
+      if (!in_run) begin
+        in_run = 1'b1;
+        difference = 0;
+        run_min = 0;
+        run_max = 0;
+        run_length = 0;
+      end
+      cycles_held++;
+      run_length++;
+      if (run_length > longest_run) longest_run = run_length;
+      difference += placed0 - placed1;
+      if (difference < run_min) run_min = difference;
+      if (difference > run_max) run_max = difference;
+      if (run_max - run_min > worst) begin
+        worst = run_max - run_min;
+        if (worst > 1 && reports < 4) begin
+          reports++;
+          fail_check($sformatf(
+                     "cycle %0d: %s commands of PC0 and PC1 differ by %0d within %0d cycles in which both offered an allowed command",
+                     cycle_index,
+                     bus,
+                     worst,
+                     run_length
+                     ));
+        end
+      end
+    endfunction
+  endclass
+
   // Line requests of the bench's AXI traffic, followed to the column commands on the PHY. Used
   // by tests whose bursts have one beat per line and no error responses.
   class tb_order_monitor;
@@ -61,11 +122,17 @@ package tb_order_pkg;
     int window = 13;
     bit order_check = 1'b0;
     tb_line_request firsts_now[$];
+    bit turns_on;
+    bit act_offer[NUM_PC];
+    bit column_offer[NUM_PC];
+    tb_turn_tracker turns[2];
     int watch_pc = -1;
     int watch_bank = -1;
     tb_bank_event bank_log[$];
 
     function new();
+      turns[0] = new("ACT");
+      turns[1] = new("column");
       clear();
       close_all();
     endfunction
@@ -88,6 +155,11 @@ package tb_order_pkg;
       end
       firsts_now.delete();
       bank_log.delete();
+      turns_on = 1'b0;
+      if (turns[0] != null) begin
+        turns[0].clear();
+        turns[1].clear();
+      end
       sequence_count = 0;
       first_commands = 0;
       read_firsts = 0;
@@ -381,10 +453,23 @@ package tb_order_pkg;
 
     // bank state is followed from the device reset on, requests only while enabled
     function void step(thb_phy_req_t req, longint unsigned cycle_index);
+      bit act_held;
+      bit column_held;
+      int acts[NUM_PC];
+      int columns[NUM_PC];
       if (req.dram_rst_n !== 1'b1) begin
         close_all();
         return;
       end
+
+      // offers of the cycle in which this cycle's commands were placed
+      act_held = act_offer[0] && act_offer[1];
+      column_held = column_offer[0] && column_offer[1];
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        acts[pc] = 0;
+        columns[pc] = 0;
+      end
+
       for (int s = 0; s < NUM_SLOTS; s++) begin
         longint slot;
         slot = 2 * longint'(cycle_index) + s;
@@ -401,6 +486,8 @@ package tb_order_pkg;
           event_entry.request = null;
           bank_log.push_back(event_entry);
         end
+        if (req.row[s].cmd == ROW_ACT) acts[req.row[s].pc]++;
+        if (req.col[s].cmd inside {COL_RD, COL_RDA, COL_WR, COL_WRA}) columns[req.col[s].pc]++;
         case (req.row[s].cmd)
           ROW_ACT: begin
             open[req.row[s].pc][req.row[s].bank] = 1'b1;
@@ -415,6 +502,10 @@ package tb_order_pkg;
           if (enabled) column(req.col[s], slot);
           if (req.col[s].cmd inside {COL_RDA, COL_WRA}) open[req.col[s].pc][req.col[s].bank] = 1'b0;
         end
+      end
+      if (enabled && turns_on) begin
+        turns[0].step(act_held, acts[0], acts[1], longint'(cycle_index));
+        turns[1].step(column_held, columns[0], columns[1], longint'(cycle_index));
       end
       if (enabled) begin
         update_ready(longint'(cycle_index));

@@ -264,6 +264,7 @@ task run_test(string name);
     "test_dr18_back_to_back_picks": test_dr18_back_to_back_picks();
     "test_oldest_first_reads": test_oldest_first_reads();
     "test_age_cap_order": test_age_cap_order();
+    "test_pc_fairness": test_pc_fairness();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");

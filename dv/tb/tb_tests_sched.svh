@@ -151,3 +151,60 @@ task test_age_cap_order();
   expect_true(order.read_firsts > 800, $sformatf("%0d reads issued, the streams were too short",
                                                  order.read_firsts));
 endtask
+
+// Reads and writes of both pseudo-channels, each needing its own ACT, arrive faster than the row
+// bus can carry ACTs, with tRRD and tFAW low enough that each PC could take the bus every cycle.
+// Then row hits of both fill the column bus. Refresh is off. Over every run of cycles in which
+// both schedulers offer a command that the rules allow, the counts of the two must stay within
+// one of each other.
+task test_pc_fairness();
+  default_settings();
+  refresh_enable = 1'b0;
+  page_policy = PAGE_CLOSED;
+  timing.trrd = 2;
+  timing.tfaw = 8;
+  timing.tras = 8;
+  timing.trc = 20;
+  timing.trp = 6;
+  timing.trcd = 6;
+  apply_reset(10);
+  initialize();
+  order.start(age_cap);
+  order.turns_on = 1'b1;
+
+  // row bus
+  fork
+    for (int i = 0; i < 3000; i++) begin
+      read_line(line_address(1'($urandom_range(0, 1)), $urandom_range(0, num_banks - 1),
+                             $urandom_range(0, 63), $urandom_range(0, 15)), i % 4);
+      while (ar_queue.size() > 4) @(posedge vif.clk);
+    end
+    for (int i = 0; i < 3000; i++) begin
+      write_line(line_address(1'($urandom_range(0, 1)), $urandom_range(0, num_banks - 1),
+                              64 + $urandom_range(0, 63), $urandom_range(0, 15)), 4 + i % 4);
+      while (aw_queue.size() > 4) @(posedge vif.clk);
+    end
+  join
+  wait_idle(40000, "ACT-bound traffic");
+  $display("pc fairness: both offered an allowed ACT in %0d cycles, longest run %0d, widest difference %0d",
+           order.turns[0].cycles_held, order.turns[0].longest_run, order.turns[0].worst);
+  expect_true(order.turns[0].cycles_held >= 1000, $sformatf(
+              "both PCs offered allowed ACTs in only %0d cycles, the case needs 1000 or more",
+              order.turns[0].cycles_held));
+
+  // column bus
+  page_policy = PAGE_OPEN;
+  reg_write(REG_SCHED0, {16'(age_cap), 14'd0, 2'(page_policy)});
+  for (int i = 0; i < 4000; i++) begin
+    read_line(line_address(1'($urandom_range(0, 1)), i % 4, 20, $urandom_range(0, 15)), i % 4);
+    while (ar_queue.size() > 8) @(posedge vif.clk);
+  end
+  wait_idle(40000, "column-bound reads");
+  $display(
+      "pc fairness: both offered an allowed column command in %0d cycles, longest run %0d, widest difference %0d",
+      order.turns[1].cycles_held, order.turns[1].longest_run, order.turns[1].worst);
+  expect_true(order.turns[1].cycles_held >= 1000, $sformatf(
+              "both PCs offered allowed column commands in only %0d cycles, the case needs 1000 or more",
+              order.turns[1].cycles_held));
+  check_device_image();
+endtask
