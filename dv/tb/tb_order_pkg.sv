@@ -19,6 +19,7 @@ package tb_order_pkg;
     longint first_slot = -1;
     longint last_slot = -1;
     longint ready_since = -1;
+    longint act_allowed_since = -1;
   endclass
 
   // a command to the watched bank
@@ -111,6 +112,9 @@ package tb_order_pkg;
     longint unsigned read_firsts;
     longint unsigned passed_over;
     longint unsigned contested;
+    longint unsigned acts_checked;
+    longint unsigned acts_passed_over;
+    longint last_act_cycle[NUM_PC][BANK_LIMIT];
     longint unsigned forwarded;
     longint unsigned back_to_back;
     longint last_column_cycle[NUM_PC];
@@ -165,6 +169,10 @@ package tb_order_pkg;
       read_firsts = 0;
       passed_over = 0;
       contested = 0;
+      acts_checked = 0;
+      acts_passed_over = 0;
+      for (int pc = 0; pc < NUM_PC; pc++)
+      for (int bank = 0; bank < BANK_LIMIT; bank++) last_act_cycle[pc][bank] = -1;
       forwarded = 0;
       forwarded_reads.delete();
       back_to_back = 0;
@@ -318,9 +326,76 @@ package tb_order_pkg;
       return !bank_owned(pc, request, cycle_index);
     endfunction
 
+    // earliest slot of an ACT to the bank by its bank rules alone
+    function longint bank_act_slot(int pc, int bank);
+      longint earliest;
+      earliest = rules.closed_at[pc][bank] + timing.trp;
+      if (rules.last_act[pc][bank] + timing.trc > earliest)
+        earliest = rules.last_act[pc][bank] + timing.trc;
+      if (rules.last_refsb[pc][bank] + timing.trfcsb > earliest)
+        earliest = rules.last_refsb[pc][bank] + timing.trfcsb;
+      if (rules.last_ref[pc] + timing.trfc > earliest) earliest = rules.last_ref[pc] + timing.trfc;
+      return earliest;
+    endfunction
+
+    // a read whose bank is closed and allows an ACT by its bank rules in this cycle
+    function bit act_allowed(int pc, tb_line_request request, longint cycle_index);
+      int bank;
+      bank = request.location.bank;
+      if (request.issued != '0 || open[pc][bank]) return 1'b0;
+      return bank_act_slot(pc, bank) <= 2 * cycle_index + 1;
+    endfunction
+
+    // An ACT serves the oldest read of its row. An older read whose bank allowed an ACT for the
+    // whole window must have had an ACT to its bank in the window first.
+    function void check_act(int pc, int bank, int row, longint cycle_index);
+      tb_line_request served;
+      longint span;
+      if (refresh_enable && rules.debt[pc] >= refresh_postpone - 1) return;
+      for (int i = 0; i < writes[pc].size(); i++) begin
+        if (writes[pc][i].location.bank == bank && writes[pc][i].location.row == row) return;
+      end
+      served = null;
+      for (int i = 0; i < reads[pc].size() && served == null; i++) begin
+        if (reads[pc][i].issued == '0 && reads[pc][i].location.bank == bank &&
+            reads[pc][i].location.row == row)
+          served = reads[pc][i];
+      end
+      if (served == null) return;
+      acts_checked++;
+      span = window + (timing.tfaw + 1) / 2;
+      for (int i = 0; i < reads[pc].size(); i++) begin
+        tb_line_request older;
+        older = reads[pc][i];
+        if (older.sequence_number >= served.sequence_number) break;
+        if (older.act_allowed_since < 0 || older.act_allowed_since > cycle_index - span) continue;
+        if (last_act_cycle[pc][older.location.bank] >= cycle_index - span) continue;
+        if (bank_owned(pc, older, cycle_index) || line_write_near(older)) continue;
+        acts_passed_over++;
+        if (order_check)
+          fail_check($sformatf(
+                     "cycle %0d PC%0d: ACT to bank %0d row %0d for read of line %h (request %0d) ahead of the older read of line %h (request %0d), whose bank allowed an ACT since cycle %0d",
+                     cycle_index,
+                     pc,
+                     bank,
+                     row,
+                     served.line,
+                     served.sequence_number,
+                     older.line,
+                     older.sequence_number,
+                     older.act_allowed_since
+                     ));
+        return;
+      end
+      if (order_check) pass_check();
+    endfunction
+
     function void update_ready(longint cycle_index);
       for (int pc = 0; pc < NUM_PC; pc++) begin
         for (int i = 0; i < reads[pc].size(); i++) begin
+          if (!act_allowed(pc, reads[pc][i], cycle_index)) reads[pc][i].act_allowed_since = -1;
+          else if (reads[pc][i].act_allowed_since < 0)
+            reads[pc][i].act_allowed_since = cycle_index;
           if (!ready_read(pc, reads[pc][i], cycle_index)) reads[pc][i].ready_since = -1;
           else if (reads[pc][i].ready_since < 0) reads[pc][i].ready_since = cycle_index;
         end
@@ -490,6 +565,10 @@ package tb_order_pkg;
         if (req.col[s].cmd inside {COL_RD, COL_RDA, COL_WR, COL_WRA}) columns[req.col[s].pc]++;
         case (req.row[s].cmd)
           ROW_ACT: begin
+            if (enabled)
+              check_act(int'(req.row[s].pc), int'(req.row[s].bank), int'(req.row[s].row),
+                        longint'(cycle_index));
+            last_act_cycle[req.row[s].pc][req.row[s].bank] = longint'(cycle_index);
             open[req.row[s].pc][req.row[s].bank] = 1'b1;
             open_row[req.row[s].pc][req.row[s].bank] = int'(req.row[s].row);
             open_since[req.row[s].pc][req.row[s].bank] = slot + timing.trcd;
@@ -543,8 +622,9 @@ package tb_order_pkg;
       for (int pc = 0; pc < NUM_PC; pc++) left += writes[pc].size();
       expect_true(left == 0, $sformatf("%0d write line requests never issued", left));
       $display(
-          "line order: %0d first column commands, %0d of reads, %0d with another read ready, %0d reads forwarded, %0d older ready reads passed over",
-          first_commands, read_firsts, contested, forwarded, passed_over);
+          "line order: %0d first column commands, %0d of reads, %0d with another read ready, %0d reads forwarded, %0d older ready reads passed over, %0d ACTs checked, %0d passed over",
+          first_commands, read_firsts, contested, forwarded, passed_over, acts_checked,
+          acts_passed_over);
     endfunction
   endclass
 
