@@ -107,29 +107,34 @@ package tb_order_pkg;
     bit open[NUM_PC][BANK_LIMIT];
     longint open_since[NUM_PC][BANK_LIMIT];
 
-    // order statistics for the oldest-first rule
+    // selection order
+    int age_limit = 256;
+    int window = 13;
+    bit order_check = 1'b0;
+    tb_line_request firsts_now[$];
+    tb_line_request line_writes[longint unsigned][$];
+    longint last_act_cycle[NUM_PC][BANK_LIMIT];
+
+    // statistics and case coverage
     longint unsigned first_commands;
     longint unsigned read_firsts;
     longint unsigned passed_over;
     longint unsigned contested;
     longint unsigned acts_checked;
     longint unsigned acts_passed_over;
-    longint last_act_cycle[NUM_PC][BANK_LIMIT];
     longint unsigned forwarded;
     longint unsigned back_to_back;
     longint last_column_cycle[NUM_PC];
     tb_line_request forwarded_reads[$];
     longint write_slots[longint unsigned][$];
-    longint line_released[longint unsigned];
-    tb_line_request line_writes[longint unsigned][$];
-    int age_limit = 256;
-    int window = 13;
-    bit order_check = 1'b0;
-    tb_line_request firsts_now[$];
+
+    // pseudo-channel turns, with the offers set by the bench
     bit turns_on;
     bit act_offer[NUM_PC];
     bit column_offer[NUM_PC];
     tb_turn_tracker turns[2];
+
+    // commands to one bank, for the age cap test
     int watch_pc = -1;
     int watch_bank = -1;
     tb_bank_event bank_log[$];
@@ -178,7 +183,6 @@ package tb_order_pkg;
       back_to_back = 0;
       for (int pc = 0; pc < NUM_PC; pc++) last_column_cycle[pc] = -2;
       write_slots.delete();
-      line_released.delete();
       line_writes.delete();
     endfunction
 
@@ -519,7 +523,6 @@ package tb_order_pkg;
       if (request.issued == request.atoms) begin
         request.last_slot = slot;
         request.burst.last_column_slot = slot;
-        line_released[request.line] = slot;
         started[pc] = null;
         if (is_write) writes[pc].delete(index);
         else reads[pc].delete(index);
