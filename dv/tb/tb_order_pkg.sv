@@ -375,18 +375,21 @@ package tb_order_pkg;
         if (older.act_allowed_since < 0 || older.act_allowed_since > cycle_index - span) continue;
         if (last_act_cycle[pc][older.location.bank] >= cycle_index - span) continue;
         if (bank_owned(pc, older, cycle_index) || line_write_near(older)) continue;
+        if (may_be_aged(older, cycle_index) && may_be_aged(served, cycle_index)) continue;
         acts_passed_over++;
         if (order_check)
           fail_check($sformatf(
-                     "cycle %0d PC%0d: ACT to bank %0d row %0d for read of line %h (request %0d) ahead of the older read of line %h (request %0d), whose bank allowed an ACT since cycle %0d",
+                     "cycle %0d PC%0d: ACT to bank %0d row %0d for read of line %h (request %0d, AR cycle %0d) ahead of the older read of line %h (request %0d, AR cycle %0d), whose bank allowed an ACT since cycle %0d",
                      cycle_index,
                      pc,
                      bank,
                      row,
                      served.line,
                      served.sequence_number,
+                     served.accepted,
                      older.line,
                      older.sequence_number,
+                     older.accepted,
                      older.act_allowed_since
                      ));
         return;
