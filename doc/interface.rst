@@ -107,12 +107,15 @@ AXI4 slave port
 Acceptance
 ~~~~~~~~~~
 
-The port accepts up to 64 read bursts and 32 write bursts that have not
+The port accepts at least 64 read bursts and 32 write bursts that have not
 completed. A read burst is outstanding from its AR handshake to the handshake
 of its last R beat, and a write burst from its AW handshake to its B handshake.
 The port can take 64 read bursts before any R beat is accepted by the master
-and 32 write bursts with all their W beats before any B is accepted. Every
-burst type is supported:
+and 32 write bursts with all their W beats before any B is accepted. A burst
+waits in the AR or AW queue (64 and 32 entries) only until it has been split
+into line requests, so more bursts than these can be outstanding while their
+lines wait in the reorder buffer or their B in the B queue. Every burst type is
+supported:
 
 * FIXED and INCR bursts of 1 to 256 beats.
 * WRAP bursts of 2, 4, 8 or 16 beats with an address aligned to the size.
