@@ -80,23 +80,25 @@ module thb_fe_rob
   logic        [    ROB_DEPTH-1:0][ROB_IDX_WIDTH-1:0] next;
 
   // same-ID predecessor
+  logic        [    ROB_DEPTH-1:0]                    pred_match;
   logic                                               pred_found;
   logic        [ROB_IDX_WIDTH-1:0]                    pred_slot;
 
   // pick stage
   logic        [    ROB_DEPTH-1:0]                    eligible;
-  logic        [    ROB_DEPTH-1:0]                    ready_next;
   logic        [    ROB_DEPTH-1:0]                    released;
-  logic        [       NUM_PC-1:0][    ROB_DEPTH-1:0] arriving;
-  logic        [       NUM_PC-1:0][    ROB_DEPTH-1:0] line_released;
-  logic        [         NUM_PC:0][    ROB_DEPTH-1:0] outcome_candidates;
+  logic        [    ROB_DEPTH-1:0]                    copying;
+  logic        [    ROB_DEPTH-1:0]                    stored;
+  logic        [    ROB_DEPTH-1:0]                    rr_mask;
+  logic        [ROB_IDX_WIDTH-1:0]                    rr_pos;
+  logic        [ROB_IDX_WIDTH-1:0]                    rr_from;
+  logic                                               stored_found;
+  logic                                               stored_above;
+  logic        [    ROB_DEPTH-1:0]                    stored_onehot;
+  logic        [ROB_IDX_WIDTH-1:0]                    stored_slot;
   logic        [         NUM_PC:0]                    outcome_found;
-  logic        [         NUM_PC:0][    ROB_DEPTH-1:0] outcome_onehot;
   logic        [         NUM_PC:0][ROB_IDX_WIDTH-1:0] outcome_pick;
   logic        [ OutcomeWidth-1:0]                    outcome;
-  logic        [    ROB_DEPTH-1:0]                    rr_above;
-  logic        [    ROB_DEPTH-1:0]                    pick_above;
-  logic        [    ROB_DEPTH-1:0]                    rr_mask;
   logic                                               pick_found;
   logic        [ROB_IDX_WIDTH-1:0]                    pick;
   logic        [    ROB_DEPTH-1:0]                    pick_onehot;
@@ -122,6 +124,7 @@ module thb_fe_rob
   logic        [       NUM_PC-1:0]                    line_hold;
   logic        [       NUM_PC-1:0]                    line_tail;
   logic        [       NUM_PC-1:0][ROB_IDX_WIDTH-1:0] line_next;
+  logic        [       NUM_PC-1:0]                    line_by_pick;
   logic        [ROB_IDX_WIDTH-1:0]                    bypass_slot;
   logic                                               bypass_tail;
   logic        [ROB_IDX_WIDTH-1:0]                    bypass_next;
@@ -176,70 +179,102 @@ module thb_fe_rob
 
   // lowest free slot
   always_comb begin
-    alloc_ok   = 1'b0;
-    alloc_slot = '0;
-    for (int i = ROB_DEPTH - 1; i >= 0; i--) begin
-      if (state[i] == SLOT_FREE) begin
-        alloc_ok   = 1'b1;
-        alloc_slot = ROB_IDX_WIDTH'(i);
-      end
+    logic [ROB_DEPTH-1:0] free;
+    logic [ROB_DEPTH-1:0] alloc_onehot;
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      free[i] = (state[i] == SLOT_FREE);
+    end
+    alloc_ok     = (free != '0);
+    alloc_onehot = lowest_set(free);
+    alloc_slot   = '0;
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      alloc_slot = alloc_slot | (ROB_IDX_WIDTH'(i) & {ROB_IDX_WIDTH{alloc_onehot[i]}});
     end
   end
 
-  // youngest beat of the same ID
+  // youngest beat of the same ID, only one slot of an ID has tail set
   always_comb begin
-    pred_found = 1'b0;
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      pred_match[i] = (state[i] != SLOT_FREE) && tail[i] && (id[i] == alloc_id);
+    end
+    pred_found = (pred_match != '0);
     pred_slot  = '0;
     for (int i = 0; i < ROB_DEPTH; i++) begin
-      if (state[i] != SLOT_FREE && tail[i] && id[i] == alloc_id) begin
-        pred_found = 1'b1;
-        pred_slot  = ROB_IDX_WIDTH'(i);
-      end
+      pred_slot = pred_slot | (ROB_IDX_WIDTH'(i) & {ROB_IDX_WIDTH{pred_match[i]}});
     end
   end
 
-  // A line is picked in the cycle before it is sent, from the slots that will be ready and
-  // free of a hold in the next cycle. Lines completing now and successors released by the line
-  // leaving now are included, so a stored line still leaves in the cycle after it is written.
-  // Local beats join a cycle later. A pick that cannot be sent for lack of credit is kept, so
-  // credit only steers the pick register.
+  // A line is picked in the cycle before it is sent, from the slots that will be ready and free of a
+  // hold in the next cycle, so a stored line still leaves in the cycle after it is written. The
+  // search over the 64 slots uses registered state alone (stored lines, a completing forward copy and
+  // the successor released by the line leaving now). Lines arriving from the capture paths, and the
+  // successor released by a bypass, are single slots that are ranked against the search result by
+  // index, so the tag decode and the hold lookup stay off the search. A forward copy released by a
+  // bypass waits a cycle. A pick that cannot be sent for lack of credit is kept, so credit only
+  // steers the pick register.
   always_comb begin
+    rr_from = pick_valid_q ? pick_q : rr_pos;
     for (int i = 0; i < ROB_DEPTH; i++) begin
       eligible[i] = (state[i] == SLOT_READY) && !hold[i];
-      ready_next[i] = (state[i] == SLOT_READY)
-          || (copy_data_valid && fwd_rob[flight_entry] == ROB_IDX_WIDTH'(i));
       released[i] = pick_valid_q && !pick_tail && (pick_next == ROB_IDX_WIDTH'(i));
-      for (int p = 0; p < NUM_PC; p++) begin
-        arriving[p][i] = rd_line[p].valid && (rd_line[p].rob == ROB_IDX_WIDTH'(i));
-        line_released[p][i] = !line_tail[p] && (line_next[p] == ROB_IDX_WIDTH'(i));
-        ready_next[i] = ready_next[i] || arriving[p][i];
-      end
+      copying[i] = copy_data_valid && (fwd_rob[flight_entry] == ROB_IDX_WIDTH'(i));
+      stored[i]   = ((state[i] == SLOT_READY) || copying[i]) && (!hold[i] || released[i])
+                  && !pick_onehot_q[i];
+      rr_mask[i] = ROB_IDX_WIDTH'(i) > rr_from;
+    end
+    stored_found  = (stored != '0);
+    stored_above  = ((stored & rr_mask) != '0);
+    stored_onehot = stored_above ? lowest_set(stored & rr_mask) : lowest_set(stored);
+    stored_slot   = '0;
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      stored_slot = stored_slot | (ROB_IDX_WIDTH'(i) & {ROB_IDX_WIDTH{stored_onehot[i]}});
     end
   end
 
-  // The pick is formed for each bypass outcome and selected last, because the bypass decision
-  // waits for the hold bit of the arriving line. A bypass only happens with no pick registered.
+  // Entry 0 of each bypass outcome is the search result, the others are single slots. The entries
+  // of an outcome are distinct slots, so exactly one valid entry has the lowest rank.
   always_comb begin
-    pick_above = set_below(pick_onehot_q);
-    rr_mask = pick_valid_q ? pick_above : rr_above;
+    logic [NUM_PC:0]                    entry_valid;
+    logic [NUM_PC:0][ROB_IDX_WIDTH-1:0] entry_slot;
+    logic [NUM_PC:0][  ROB_IDX_WIDTH:0] entry_rank;
     for (int v = 0; v <= NUM_PC; v++) begin
-      if (v == NUM_PC) begin
-        outcome_candidates[v] = ready_next & (~hold | released) & ~pick_onehot_q;
-      end else begin
-        outcome_candidates[v] = ready_next & (~hold | line_released[v]) & ~arriving[v];
+      entry_valid[0] = stored_found;
+      entry_slot[0]  = stored_slot;
+      for (int q = 0; q < NUM_PC; q++) begin
+        if (v == NUM_PC) begin
+          entry_slot[q+1]  = rd_line[q].rob;
+          entry_valid[q+1] = rd_line[q].valid && (!line_hold[q] || line_by_pick[q]);
+        end else if (v == q) begin
+          entry_slot[q+1]  = line_next[q];
+          entry_valid[q+1] = !line_tail[q] && (state[line_next[q]] == SLOT_READY);
+        end else begin
+          entry_slot[q+1] = rd_line[q].rob;
+          entry_valid[q+1] = rd_line[q].valid
+              && (!line_hold[q] || (!line_tail[v] && (line_next[v] == rd_line[q].rob)));
+        end
       end
-      outcome_found[v] = (outcome_candidates[v] != '0);
-      outcome_onehot[v] = ((outcome_candidates[v] & rr_mask) != '0) ?
-          lowest_set(outcome_candidates[v] & rr_mask) : lowest_set(outcome_candidates[v]);
-      outcome_pick[v] = '0;
-      for (int i = 0; i < ROB_DEPTH; i++) begin
-        outcome_pick[v] = outcome_pick[v] | (ROB_IDX_WIDTH'(i) & {ROB_IDX_WIDTH{outcome_onehot[v][i]}});
+      entry_rank[0] = {!stored_above, stored_slot};
+      for (int e = 1; e <= NUM_PC; e++) begin
+        entry_rank[e] = {!(entry_slot[e] > rr_from), entry_slot[e]};
+      end
+
+      outcome_found[v] = (entry_valid != '0);
+      outcome_pick[v]  = '0;
+      for (int e = 0; e <= NUM_PC; e++) begin
+        logic wins;
+        wins = entry_valid[e];
+        for (int f = 0; f <= NUM_PC; f++) begin
+          if (f != e) begin
+            wins = wins && (!entry_valid[f] || (entry_rank[e] < entry_rank[f]));
+          end
+        end
+        outcome_pick[v] = outcome_pick[v] | (entry_slot[e] & {ROB_IDX_WIDTH{wins}});
       end
     end
     outcome     = bypass ? OutcomeWidth'(bypass_pc) : OutcomeWidth'(NUM_PC);
     pick_found  = outcome_found[outcome];
-    pick_onehot = outcome_onehot[outcome];
     pick        = outcome_pick[outcome];
+    pick_onehot = pick_found ? ROB_DEPTH'(1) << pick : '0;
   end
 
   assign credit = (OutCountWidth'(out_count) + OutCountWidth'(inflight_valid)) < OutCountWidth'(OutDepth);
@@ -286,6 +321,7 @@ module thb_fe_rob
       line_hold[p] = hold[rd_line[p].rob];
       line_tail[p] = tail[rd_line[p].rob];
       line_next[p] = next[rd_line[p].rob];
+      line_by_pick[p] = pick_valid_q && !pick_tail && (pick_next == rd_line[p].rob);
     end
     bypass = 1'b0;
     bypass_pc = 1'b0;
@@ -317,7 +353,7 @@ module thb_fe_rob
       hold      <= '0;
       tail      <= '0;
       next      <= '0;
-      rr_above  <= ~ROB_DEPTH'(1);
+      rr_pos    <= '0;
     end else begin
       if (alloc_valid) begin
         state[alloc_slot] <= alloc_local ? SLOT_READY : SLOT_WAIT;
@@ -326,9 +362,11 @@ module thb_fe_rob
         last[alloc_slot]  <= alloc_last;
         hold[alloc_slot]  <= pred_found && !(send_valid && send_slot == pred_slot);
         tail[alloc_slot]  <= 1'b1;
-        if (pred_found) begin
-          tail[pred_slot] <= 1'b0;
-          next[pred_slot] <= alloc_slot;
+        for (int i = 0; i < ROB_DEPTH; i++) begin
+          if (pred_match[i]) begin
+            tail[i] <= 1'b0;
+            next[i] <= alloc_slot;
+          end
         end
       end
 
@@ -369,7 +407,7 @@ module thb_fe_rob
       end
 
       if (send_ram) begin
-        rr_above <= pick_above;
+        rr_pos <= pick_q;
       end
     end
   end
@@ -597,6 +635,10 @@ module thb_fe_rob
   pick_kept_until_sent :
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid_q && !send_ram |=> pick_valid_q && $stable(pick_q));
+
+  one_predecessor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(pred_match));
 
   send_or_bypass :
   assert property (@(posedge clk) disable iff (!rst_n)
