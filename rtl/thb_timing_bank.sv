@@ -67,11 +67,13 @@ module thb_timing_bank
   logic                                open_next;
   logic [CFG.ROW_WIDTH-1:0]            row_next;
 
-  logic [        WIDTH-1:0]            pre_wait;
   logic [    NUM_SLOTS-1:0]            ras_ok;
   logic [    NUM_SLOTS-1:0]            column_pre_ok;
-  logic [        WIDTH-1:0]            pre_rp;
-  logic [        WIDTH-1:0]            pre_rp_until;
+  logic                                ras_later;
+  logic [        WIDTH-1:0]            ras_rp;
+  logic [        WIDTH-1:0]            ras_rp_until;
+  logic [        WIDTH-1:0]            column_rp;
+  logic [        WIDTH-1:0]            column_rp_until;
   logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_rda;
   logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_wra;
   logic [    NUM_SLOTS-1:0][WIDTH-1:0] until_rda;
@@ -108,40 +110,30 @@ module thb_timing_bank
   end
 
   // auto-precharge
-  // An RDA or WRA precharges at the later of the bank's earliest PRE and its own tRTP or write
-  // recovery, and tRP runs from there. The earliest PRE includes the write recovery of an earlier WR,
-  // which can still be running when an RDA issues after tWTR. The earliest PRE has a counter of its
-  // own, and the tRP sums are formed beside the compares rather than after them.
-  assign pre_rp       = pre_wait + trp_minus_two;
-  assign pre_rp_until = pre_wait + trp;
+  // An RDA or WRA precharges at the latest of tRAS, the column-to-PRE wait of earlier commands and its
+  // own tRTP or write recovery, and tRP runs from there. The column-to-PRE wait includes the write
+  // recovery of an earlier WR, which can still be running when an RDA issues after tWTR. The three are
+  // compared on the counters themselves, with the tRP sums formed beside the compares, so there is no
+  // earliest-PRE counter on the issue decode.
+  assign pre_ok          = ras_ok & column_pre_ok;
+  assign ras_later       = ras_wait > column_pre_wait;
+  assign ras_rp          = ras_wait + trp_minus_two;
+  assign ras_rp_until    = ras_wait + trp;
+  assign column_rp       = column_pre_wait + trp_minus_two;
+  assign column_rp_until = column_pre_wait + trp;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       logic rtp_first;
       logic write_first;
-      rtp_first    = pre_wait <= until_rtp[s];
-      write_first  = pre_wait <= until_write[s];
-      after_rda[s] = rtp_first ? after_rtp_rp[s] : pre_rp;
-      until_rda[s] = rtp_first ? until_rtp_rp[s] : pre_rp_until;
-      after_wra[s] = write_first ? after_write_rp[s] : pre_rp;
-      until_wra[s] = write_first ? until_write_rp[s] : pre_rp_until;
+      rtp_first    = (ras_wait <= until_rtp[s]) && (column_pre_wait <= until_rtp[s]);
+      write_first  = (ras_wait <= until_write[s]) && (column_pre_wait <= until_write[s]);
+      after_rda[s] = rtp_first ? after_rtp_rp[s] : ras_later ? ras_rp : column_rp;
+      until_rda[s] = rtp_first ? until_rtp_rp[s] : ras_later ? ras_rp_until : column_rp_until;
+      after_wra[s] = write_first ? after_write_rp[s] : ras_later ? ras_rp : column_rp;
+      until_wra[s] = write_first ? until_write_rp[s] : ras_later ? ras_rp_until : column_rp_until;
     end
   end
-
-  thb_timing_counter #(
-      .WIDTH      (WIDTH),
-      .NUM_OPTIONS(3 * NUM_SLOTS),
-      .NUM_LIMITS (NUM_SLOTS),
-      .SOON_SLOTS (SOON_SLOTS)
-  ) u_pre (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait ({after_write, after_rtp, after_ras}),
-      .option_until({until_write, until_rtp, until_ras}),
-      .option_hit  ({wr_hit, rd_hit, act_hit}),
-      .wait_slots  (pre_wait),
-      .ok          (pre_ok)
-  );
 
   // ACT to ACT, tRC
   thb_timing_counter #(
@@ -284,14 +276,7 @@ module thb_timing_bank
 
     a_refsb_needs_closed :
     assert property (@(posedge clk) disable iff (!rst_n) refsb_hit[s] |-> !open_before[s]);
-
-    a_pre_ok :
-    assert property (@(posedge clk) disable iff (!rst_n) pre_ok[s] == (ras_ok[s] && column_pre_ok[s]));
   end
-
-  a_pre_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pre_wait == ((ras_wait > column_pre_wait) ? ras_wait : column_pre_wait));
   // verilator lint_on SYNCASYNCNET
 `endif
 
