@@ -191,6 +191,13 @@ that nothing issues and once for each command that can issue, and registers
 them. The issued commands select among them late. A candidate's legality in the
 current cycle is then a few multiplexed flop bits and an AND.
 
+A PRE is legal once both the tRAS counter and the column-to-PRE counter of its
+bank allow it, and the earliest PRE is the later of the two. An RDA or WRA
+precharges at the latest of these two and its own tRTP or write recovery, and
+tRP runs from there. The three waits are compared directly and the tRP sums are
+formed beside the compares, so no separate earliest-PRE counter sits behind the
+issue decode.
+
 The delays derived from the timing registers are registered in two stages.
 The engine therefore refuses every command in the first two cycles after
 reset, while these registers load. A change of a timing register, which is
