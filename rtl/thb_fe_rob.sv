@@ -37,6 +37,7 @@ module thb_fe_rob
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned TurnWidth = (NUM_PC > 1) ? $clog2(NUM_PC) : 1;
   localparam int unsigned OutcomeWidth = $clog2(NUM_PC + 1);
+  localparam int unsigned NumEntries = NUM_PC + 2;
 
   typedef enum logic [1:0] {
     SLOT_FREE,
@@ -86,10 +87,11 @@ module thb_fe_rob
 
   // pick stage
   logic        [    ROB_DEPTH-1:0]                    eligible;
-  logic        [    ROB_DEPTH-1:0]                    released;
+  logic                                               pick_released;
   logic        [    ROB_DEPTH-1:0]                    copying;
   logic        [    ROB_DEPTH-1:0]                    stored;
   logic        [    ROB_DEPTH-1:0]                    rr_mask;
+  logic        [    ROB_DEPTH-1:0]                    rr_above;
   logic        [ROB_IDX_WIDTH-1:0]                    rr_pos;
   logic        [ROB_IDX_WIDTH-1:0]                    rr_from;
   logic                                               stored_found;
@@ -98,6 +100,7 @@ module thb_fe_rob
   logic        [ROB_IDX_WIDTH-1:0]                    stored_slot;
   logic        [         NUM_PC:0]                    outcome_found;
   logic        [         NUM_PC:0][ROB_IDX_WIDTH-1:0] outcome_pick;
+  logic        [         NUM_PC:0][    ROB_DEPTH-1:0] outcome_onehot;
   logic        [ OutcomeWidth-1:0]                    outcome;
   logic                                               pick_found;
   logic        [ROB_IDX_WIDTH-1:0]                    pick;
@@ -206,22 +209,20 @@ module thb_fe_rob
 
   // A line is picked in the cycle before it is sent, from the slots that will be ready and free of a
   // hold in the next cycle, so a stored line still leaves in the cycle after it is written. The
-  // search over the 64 slots uses registered state alone (stored lines, a completing forward copy and
-  // the successor released by the line leaving now). Lines arriving from the capture paths, and the
-  // successor released by a bypass, are single slots that are ranked against the search result by
-  // index, so the tag decode and the hold lookup stay off the search. A forward copy released by a
-  // bypass waits a cycle. A pick that cannot be sent for lack of credit is kept, so credit only
-  // steers the pick register.
+  // search over the 64 slots covers stored lines and a completing forward copy, from registers alone.
+  // Lines arriving from the capture paths and the successor released by the line leaving now, or by
+  // a bypass, are single slots. They are ranked against the search result by index, which keeps the
+  // tag decode and the successor lookup off the search. A forward copy released by a bypass waits a
+  // cycle. A pick that cannot be sent for lack of credit is kept, so credit only steers the pick
+  // register.
   always_comb begin
     rr_from = pick_valid_q ? pick_q : rr_pos;
     for (int i = 0; i < ROB_DEPTH; i++) begin
       eligible[i] = (state[i] == SLOT_READY) && !hold[i];
-      released[i] = pick_valid_q && !pick_tail && (pick_next == ROB_IDX_WIDTH'(i));
-      copying[i] = copy_data_valid && (fwd_rob[flight_entry] == ROB_IDX_WIDTH'(i));
-      stored[i]   = ((state[i] == SLOT_READY) || copying[i]) && (!hold[i] || released[i])
-                  && !pick_onehot_q[i];
-      rr_mask[i] = ROB_IDX_WIDTH'(i) > rr_from;
+      copying[i]  = copy_data_valid && (fwd_rob[flight_entry] == ROB_IDX_WIDTH'(i));
+      stored[i]   = ((state[i] == SLOT_READY) || copying[i]) && !hold[i] && !pick_onehot_q[i];
     end
+    rr_mask       = pick_valid_q ? set_below(pick_onehot_q) : rr_above;
     stored_found  = (stored != '0);
     stored_above  = ((stored & rr_mask) != '0);
     stored_onehot = stored_above ? lowest_set(stored & rr_mask) : lowest_set(stored);
@@ -229,17 +230,21 @@ module thb_fe_rob
     for (int i = 0; i < ROB_DEPTH; i++) begin
       stored_slot = stored_slot | (ROB_IDX_WIDTH'(i) & {ROB_IDX_WIDTH{stored_onehot[i]}});
     end
+    pick_released = pick_valid_q && !pick_tail
+        && ((state[pick_next] == SLOT_READY) || copying[pick_next]);
   end
 
-  // Entry 0 of each bypass outcome is the search result, the others are single slots. The entries
-  // of an outcome are distinct slots, so exactly one valid entry has the lowest rank.
+  // Entry 0 of each outcome is the search result. An entry can repeat the slot of another, and of
+  // equal ranks the lower entry wins.
   always_comb begin
-    logic [NUM_PC:0]                    entry_valid;
-    logic [NUM_PC:0][ROB_IDX_WIDTH-1:0] entry_slot;
-    logic [NUM_PC:0][  ROB_IDX_WIDTH:0] entry_rank;
+    logic [NumEntries-1:0]                    entry_valid;
+    logic [NumEntries-1:0][ROB_IDX_WIDTH-1:0] entry_slot;
+    logic [NumEntries-1:0][  ROB_IDX_WIDTH:0] entry_rank;
     for (int v = 0; v <= NUM_PC; v++) begin
       entry_valid[0] = stored_found;
-      entry_slot[0]  = stored_slot;
+      entry_slot[0] = stored_slot;
+      entry_valid[NumEntries-1] = (v == NUM_PC) && pick_released;
+      entry_slot[NumEntries-1] = pick_next;
       for (int q = 0; q < NUM_PC; q++) begin
         if (v == NUM_PC) begin
           entry_slot[q+1]  = rd_line[q].rob;
@@ -254,27 +259,33 @@ module thb_fe_rob
         end
       end
       entry_rank[0] = {!stored_above, stored_slot};
-      for (int e = 1; e <= NUM_PC; e++) begin
+      for (int e = 1; e < NumEntries; e++) begin
         entry_rank[e] = {!(entry_slot[e] > rr_from), entry_slot[e]};
       end
 
-      outcome_found[v] = (entry_valid != '0);
-      outcome_pick[v]  = '0;
-      for (int e = 0; e <= NUM_PC; e++) begin
+      outcome_found[v]  = (entry_valid != '0);
+      outcome_pick[v]   = '0;
+      outcome_onehot[v] = '0;
+      for (int e = 0; e < NumEntries; e++) begin
         logic wins;
         wins = entry_valid[e];
-        for (int f = 0; f <= NUM_PC; f++) begin
-          if (f != e) begin
+        for (int f = 0; f < NumEntries; f++) begin
+          if (f < e) begin
             wins = wins && (!entry_valid[f] || (entry_rank[e] < entry_rank[f]));
+          end else if (f > e) begin
+            wins = wins && (!entry_valid[f] || (entry_rank[e] <= entry_rank[f]));
           end
         end
         outcome_pick[v] = outcome_pick[v] | (entry_slot[e] & {ROB_IDX_WIDTH{wins}});
+        if (wins) begin
+          outcome_onehot[v] = outcome_onehot[v] | ((e == 0) ? stored_onehot : ROB_DEPTH'(1) << entry_slot[e]);
+        end
       end
     end
     outcome     = bypass ? OutcomeWidth'(bypass_pc) : OutcomeWidth'(NUM_PC);
     pick_found  = outcome_found[outcome];
     pick        = outcome_pick[outcome];
-    pick_onehot = pick_found ? ROB_DEPTH'(1) << pick : '0;
+    pick_onehot = outcome_onehot[outcome];
   end
 
   assign credit = (OutCountWidth'(out_count) + OutCountWidth'(inflight_valid)) < OutCountWidth'(OutDepth);
@@ -353,6 +364,7 @@ module thb_fe_rob
       hold      <= '0;
       tail      <= '0;
       next      <= '0;
+      rr_above  <= ~ROB_DEPTH'(1);
       rr_pos    <= '0;
     end else begin
       if (alloc_valid) begin
@@ -407,7 +419,8 @@ module thb_fe_rob
       end
 
       if (send_ram) begin
-        rr_pos <= pick_q;
+        rr_above <= set_below(pick_onehot_q);
+        rr_pos   <= pick_q;
       end
     end
   end
