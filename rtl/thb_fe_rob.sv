@@ -90,10 +90,8 @@ module thb_fe_rob
   logic                                               pick_released;
   logic        [    ROB_DEPTH-1:0]                    copying;
   logic        [    ROB_DEPTH-1:0]                    stored;
-  logic        [    ROB_DEPTH-1:0]                    rr_mask;
   logic        [    ROB_DEPTH-1:0]                    rr_above;
   logic        [ROB_IDX_WIDTH-1:0]                    rr_pos;
-  logic        [ROB_IDX_WIDTH-1:0]                    rr_from;
   logic                                               stored_found;
   logic                                               stored_above;
   logic        [    ROB_DEPTH-1:0]                    stored_onehot;
@@ -208,24 +206,20 @@ module thb_fe_rob
   end
 
   // A line is picked in the cycle before it is sent, from the slots that will be ready and free of a
-  // hold in the next cycle, so a stored line still leaves in the cycle after it is written. The
-  // search over the 64 slots covers stored lines and a completing forward copy, from registers alone.
-  // Lines arriving from the capture paths and the successor released by the line leaving now, or by
-  // a bypass, are single slots. They are ranked against the search result by index, which keeps the
-  // tag decode and the successor lookup off the search. A forward copy released by a bypass waits a
-  // cycle. A pick that cannot be sent for lack of credit is kept, so credit only steers the pick
-  // register.
+  // hold in the next cycle. The search over the 64 slots reads registers only. Arriving lines and
+  // released successors are single slots, ranked against the search result by index, to keep the tag
+  // decode and the successor lookup off the search. The round-robin order starts above the last line
+  // read from the RAM, not above the pick leaving now, so its mask is a register. A forward copy
+  // released by a bypass waits a cycle. A pick that cannot be sent for lack of credit is kept.
   always_comb begin
-    rr_from = pick_valid_q ? pick_q : rr_pos;
     for (int i = 0; i < ROB_DEPTH; i++) begin
       eligible[i] = (state[i] == SLOT_READY) && !hold[i];
       copying[i]  = copy_data_valid && (fwd_rob[flight_entry] == ROB_IDX_WIDTH'(i));
       stored[i]   = ((state[i] == SLOT_READY) || copying[i]) && !hold[i] && !pick_onehot_q[i];
     end
-    rr_mask       = pick_valid_q ? set_below(pick_onehot_q) : rr_above;
     stored_found  = (stored != '0);
-    stored_above  = ((stored & rr_mask) != '0);
-    stored_onehot = stored_above ? lowest_set(stored & rr_mask) : lowest_set(stored);
+    stored_above  = ((stored & rr_above) != '0);
+    stored_onehot = stored_above ? lowest_set(stored & rr_above) : lowest_set(stored);
     stored_slot   = '0;
     for (int i = 0; i < ROB_DEPTH; i++) begin
       stored_slot = stored_slot | (ROB_IDX_WIDTH'(i) & {ROB_IDX_WIDTH{stored_onehot[i]}});
@@ -260,7 +254,7 @@ module thb_fe_rob
       end
       entry_rank[0] = {!stored_above, stored_slot};
       for (int e = 1; e < NumEntries; e++) begin
-        entry_rank[e] = {!(entry_slot[e] > rr_from), entry_slot[e]};
+        entry_rank[e] = {!(entry_slot[e] > rr_pos), entry_slot[e]};
       end
 
       outcome_found[v]  = (entry_valid != '0);
