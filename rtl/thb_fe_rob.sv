@@ -206,11 +206,12 @@ module thb_fe_rob
   end
 
   // A line is picked in the cycle before it is sent, from the slots that will be ready and free of a
-  // hold in the next cycle. The search over the 64 slots reads registers only. Arriving lines and
-  // released successors are single slots, ranked against the search result by index, to keep the tag
-  // decode and the successor lookup off the search. The round-robin order starts above the last line
-  // read from the RAM, not above the pick leaving now, so its mask is a register. A forward copy
-  // released by a bypass waits a cycle. A pick that cannot be sent for lack of credit is kept.
+  // hold in the next cycle. The search over the 64 slots reads registers only. Arriving lines and the
+  // successor released by the line leaving now are single slots, ranked against the search result by
+  // index, to keep the tag decode and the successor lookup off the search. The round-robin order
+  // starts above the last line read from the RAM, not above the pick leaving now, so its mask is a
+  // register. A stored line released by a bypass waits a cycle, because finding it would take a
+  // second lookup behind the tag. A pick that cannot be sent for lack of credit is kept.
   always_comb begin
     for (int i = 0; i < ROB_DEPTH; i++) begin
       eligible[i] = (state[i] == SLOT_READY) && !hold[i];
@@ -244,8 +245,8 @@ module thb_fe_rob
           entry_slot[q+1]  = rd_line[q].rob;
           entry_valid[q+1] = rd_line[q].valid && (!line_hold[q] || line_by_pick[q]);
         end else if (v == q) begin
-          entry_slot[q+1]  = line_next[q];
-          entry_valid[q+1] = !line_tail[q] && (state[line_next[q]] == SLOT_READY);
+          entry_slot[q+1]  = rd_line[q].rob;
+          entry_valid[q+1] = 1'b0;
         end else begin
           entry_slot[q+1] = rd_line[q].rob;
           entry_valid[q+1] = rd_line[q].valid
