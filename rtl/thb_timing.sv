@@ -611,19 +611,29 @@ module thb_timing
   end
 
   // column candidates
+  // The candidate row is compared with the open row of every bank before the bank is selected, which
+  // keeps the bank select off the row bits.
   always_comb begin
     for (int j = 0; j < NUM_COL_CAND; j++) begin
-      logic                  pc;
-      logic [BANK_WIDTH-1:0] b;
-      logic                  hit;
+      logic                                         pc;
+      logic [BANK_WIDTH-1:0]                        b;
+      logic                                         in_range;
+      logic [    NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_ready;
       pc = col_cand[j].pc;
       b = col_cand[j].bank[BANK_WIDTH-1:0];
-      hit = (32'(col_cand[j].bank) < NB) && bank_open[pc][b]
-          && (bank_row[pc][b] == col_cand[j].row[RW-1:0]);
+      in_range = 32'(col_cand[j].bank) < NB;
+      for (int p = 0; p < NUM_PC; p++) begin
+        for (int k = 0; k < NB; k++) begin
+          for (int s = 0; s < NUM_SLOTS; s++) begin
+            bank_ready[p][k][s] = bank_open[p][k] && (bank_row[p][k] == col_cand[j].row[RW-1:0])
+                && bank_rcd_ok[p][k][s];
+          end
+        end
+      end
       for (int s = 0; s < NUM_SLOTS; s++) begin
         logic access_free;
         logic legal;
-        access_free = active && chan_ok[s] && pc_ref_ok[pc][s] && hit && bank_rcd_ok[pc][b][s];
+        access_free = active && chan_ok[s] && pc_ref_ok[pc][s] && in_range && bank_ready[pc][b][s];
         case (col_cand[j].cmd)
           COL_RD, COL_RDA: legal = access_free && pc_read_ok[pc][s];
           COL_WR, COL_WRA: legal = access_free && pc_write_ok[pc][s];
