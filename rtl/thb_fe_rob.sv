@@ -126,6 +126,9 @@ module thb_fe_rob
   logic        [       NUM_PC-1:0]                    line_tail;
   logic        [       NUM_PC-1:0][ROB_IDX_WIDTH-1:0] line_next;
   logic        [       NUM_PC-1:0]                    line_by_pick;
+  logic        [       NUM_PC-1:0][     ID_WIDTH-1:0] line_id;
+  logic        [       NUM_PC-1:0][              1:0] line_resp;
+  logic        [       NUM_PC-1:0]                    line_last;
   logic        [ROB_IDX_WIDTH-1:0]                    bypass_slot;
   logic                                               bypass_tail;
   logic        [ROB_IDX_WIDTH-1:0]                    bypass_next;
@@ -159,6 +162,7 @@ module thb_fe_rob
   logic        [       NUM_PC-1:0][  FwdIdxWidth-1:0] fwd_entry;
   logic        [  FwdIdxWidth-1:0]                    copy_entry;
   logic        [  FwdIdxWidth-1:0]                    flight_entry;
+  logic        [ROB_IDX_WIDTH-1:0]                    flight_rob;
   logic                                               fwd_release;
   logic        [FwdCountWidth-1:0]                    fwd_free_next;
   logic        [       NUM_PC-1:0]                    fwd_ready_q;
@@ -209,13 +213,13 @@ module thb_fe_rob
   // hold in the next cycle. The search over the 64 slots reads registers only. Arriving lines and the
   // successor released by the line leaving now are single slots, ranked against the search result by
   // index, to keep the tag decode and the successor lookup off the search. The round-robin order
-  // starts above the last line read from the RAM, not above the pick leaving now, so its mask is a
+  // starts above the pick held in the cycle before, not above the pick leaving now, so its mask is a
   // register. A stored line released by a bypass waits a cycle, because finding it would take a
   // second lookup behind the tag. A pick that cannot be sent for lack of credit is kept.
   always_comb begin
     for (int i = 0; i < ROB_DEPTH; i++) begin
       eligible[i] = (state[i] == SLOT_READY) && !hold[i];
-      copying[i]  = copy_data_valid && (fwd_rob[flight_entry] == ROB_IDX_WIDTH'(i));
+      copying[i]  = copy_data_valid && (flight_rob == ROB_IDX_WIDTH'(i));
       stored[i]   = ((state[i] == SLOT_READY) || copying[i]) && !hold[i] && !pick_onehot_q[i];
     end
     stored_found  = (stored != '0);
@@ -321,29 +325,31 @@ module thb_fe_rob
     pick_src = line_src_e'(src_bits);
   end
 
-  // A line goes straight to R only when nothing is queued ahead of it.
+  // A line goes straight to R only when nothing is queued ahead of it. Only the first valid line is
+  // tried, so the R data select waits for the valid bits alone and not for the hold lookup.
   always_comb begin
     for (int p = 0; p < NUM_PC; p++) begin
       line_hold[p] = hold[rd_line[p].rob];
       line_tail[p] = tail[rd_line[p].rob];
       line_next[p] = next[rd_line[p].rob];
+      line_id[p] = id[rd_line[p].rob];
+      line_resp[p] = resp[rd_line[p].rob];
+      line_last[p] = last[rd_line[p].rob];
       line_by_pick[p] = pick_valid_q && !pick_tail && (pick_next == rd_line[p].rob);
     end
-    bypass = 1'b0;
     bypass_pc = 1'b0;
-    if (!pick_valid_q && out_empty && !inflight_valid) begin
-      for (int p = NUM_PC - 1; p >= 0; p--) begin
-        if (rd_line[p].valid && !line_hold[p]) begin
-          bypass = 1'b1;
-          bypass_pc = p[0];
-        end
+    for (int p = NUM_PC - 1; p >= 0; p--) begin
+      if (rd_line[p].valid) begin
+        bypass_pc = p[0];
       end
     end
+    bypass = !pick_valid_q && out_empty && !inflight_valid && rd_line[bypass_pc].valid
+        && !line_hold[bypass_pc];
     bypass_slot = rd_line[bypass_pc].rob;
     bypass_tail = line_tail[bypass_pc];
     bypass_next = line_next[bypass_pc];
-    send_valid  = send_ram || bypass;
-    send_slot   = send_ram ? pick_q : bypass_slot;
+    send_valid = send_ram || bypass;
+    send_slot = send_ram ? pick_q : bypass_slot;
   end
 
   // slot state
@@ -392,7 +398,7 @@ module thb_fe_rob
       end
 
       if (copy_data_valid) begin
-        state[fwd_rob[flight_entry]] <= SLOT_READY;
+        state[flight_rob] <= SLOT_READY;
       end
 
       if (bypass) begin
@@ -413,7 +419,7 @@ module thb_fe_rob
         hold[pick_next] <= 1'b0;
       end
 
-      if (send_ram) begin
+      if (pick_valid_q) begin
         rr_above <= set_below(pick_onehot_q);
         rr_pos   <= pick_q;
       end
@@ -485,10 +491,10 @@ module thb_fe_rob
       out_push_data.resp = inflight_resp;
       out_push_data.last = inflight_last;
     end else begin
-      out_push_data.id   = id[bypass_slot];
+      out_push_data.id   = line_id[bypass_pc];
       out_push_data.data = rd_line[bypass_pc].data;
-      out_push_data.resp = rd_line[bypass_pc].error ? AXI_RESP_SLVERR : resp[bypass_slot];
-      out_push_data.last = last[bypass_slot];
+      out_push_data.resp = rd_line[bypass_pc].error ? AXI_RESP_SLVERR : line_resp[bypass_pc];
+      out_push_data.last = line_last[bypass_pc];
     end
   end
 
@@ -571,6 +577,7 @@ module thb_fe_rob
       fwd_wdb      <= '0;
       fwd_rob      <= '0;
       flight_entry <= '0;
+      flight_rob   <= '0;
       fwd_ready_q  <= '0;
       fwd_turn     <= '0;
     end else begin
@@ -584,6 +591,7 @@ module thb_fe_rob
       if (copy_grant) begin
         fwd_state[copy_entry] <= FWD_FLIGHT;
         flight_entry          <= copy_entry;
+        flight_rob            <= fwd_rob[copy_entry];
       end
       if (copy_data_valid) begin
         fwd_state[flight_entry] <= FWD_FULL;
@@ -659,6 +667,10 @@ module thb_fe_rob
   copy_data_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
     copy_data_valid |-> fwd_state[flight_entry] == FWD_FLIGHT);
+
+  flight_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_data_valid |-> flight_rob == fwd_rob[flight_entry]);
 
   r_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
