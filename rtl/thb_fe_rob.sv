@@ -163,6 +163,7 @@ module thb_fe_rob
   logic        [  FwdIdxWidth-1:0]                    copy_entry;
   logic        [  FwdIdxWidth-1:0]                    flight_entry;
   logic        [ROB_IDX_WIDTH-1:0]                    flight_rob;
+  logic        [    ROB_DEPTH-1:0]                    flight_onehot;
   logic                                               fwd_release;
   logic        [FwdCountWidth-1:0]                    fwd_free_next;
   logic        [       NUM_PC-1:0]                    fwd_ready_q;
@@ -219,7 +220,7 @@ module thb_fe_rob
   always_comb begin
     for (int i = 0; i < ROB_DEPTH; i++) begin
       eligible[i] = (state[i] == SLOT_READY) && !hold[i];
-      copying[i]  = copy_data_valid && (flight_rob == ROB_IDX_WIDTH'(i));
+      copying[i]  = copy_data_valid && flight_onehot[i];
       stored[i]   = ((state[i] == SLOT_READY) || copying[i]) && !hold[i] && !pick_onehot_q[i];
     end
     stored_found  = (stored != '0);
@@ -574,12 +575,13 @@ module thb_fe_rob
       for (int e = 0; e < FWD_DEPTH; e++) begin
         fwd_state[e] <= FWD_FREE;
       end
-      fwd_wdb      <= '0;
-      fwd_rob      <= '0;
-      flight_entry <= '0;
-      flight_rob   <= '0;
-      fwd_ready_q  <= '0;
-      fwd_turn     <= '0;
+      fwd_wdb       <= '0;
+      fwd_rob       <= '0;
+      flight_entry  <= '0;
+      flight_rob    <= '0;
+      flight_onehot <= '0;
+      fwd_ready_q   <= '0;
+      fwd_turn      <= '0;
     end else begin
       for (int p = 0; p < NUM_PC; p++) begin
         if (fwd[p].valid) begin
@@ -592,6 +594,7 @@ module thb_fe_rob
         fwd_state[copy_entry] <= FWD_FLIGHT;
         flight_entry          <= copy_entry;
         flight_rob            <= fwd_rob[copy_entry];
+        flight_onehot         <= ROB_DEPTH'(1) << fwd_rob[copy_entry];
       end
       if (copy_data_valid) begin
         fwd_state[flight_entry] <= FWD_FULL;
@@ -670,7 +673,8 @@ module thb_fe_rob
 
   flight_slot_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    copy_data_valid |-> flight_rob == fwd_rob[flight_entry]);
+    copy_data_valid
+      |-> flight_rob == fwd_rob[flight_entry] && flight_onehot == (ROB_DEPTH'(1) << flight_rob));
 
   r_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
