@@ -37,6 +37,7 @@ module thb_fe_rob
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned TurnWidth = (NUM_PC > 1) ? $clog2(NUM_PC) : 1;
   localparam int unsigned OutcomeWidth = $clog2(NUM_PC + 1);
+  localparam int unsigned NumEntries = NUM_PC + 2;
 
   typedef enum logic [1:0] {
     SLOT_FREE,
@@ -80,23 +81,25 @@ module thb_fe_rob
   logic        [    ROB_DEPTH-1:0][ROB_IDX_WIDTH-1:0] next;
 
   // same-ID predecessor
+  logic        [    ROB_DEPTH-1:0]                    pred_match;
   logic                                               pred_found;
   logic        [ROB_IDX_WIDTH-1:0]                    pred_slot;
 
   // pick stage
   logic        [    ROB_DEPTH-1:0]                    eligible;
-  logic        [    ROB_DEPTH-1:0]                    ready_next;
-  logic        [    ROB_DEPTH-1:0]                    released;
-  logic        [       NUM_PC-1:0][    ROB_DEPTH-1:0] arriving;
-  logic        [       NUM_PC-1:0][    ROB_DEPTH-1:0] line_released;
-  logic        [         NUM_PC:0][    ROB_DEPTH-1:0] outcome_candidates;
-  logic        [         NUM_PC:0]                    outcome_found;
-  logic        [         NUM_PC:0][    ROB_DEPTH-1:0] outcome_onehot;
-  logic        [         NUM_PC:0][ROB_IDX_WIDTH-1:0] outcome_pick;
-  logic        [ OutcomeWidth-1:0]                    outcome;
+  logic                                               pick_released;
+  logic        [    ROB_DEPTH-1:0]                    copying;
+  logic        [    ROB_DEPTH-1:0]                    stored;
   logic        [    ROB_DEPTH-1:0]                    rr_above;
-  logic        [    ROB_DEPTH-1:0]                    pick_above;
-  logic        [    ROB_DEPTH-1:0]                    rr_mask;
+  logic        [ROB_IDX_WIDTH-1:0]                    rr_pos;
+  logic                                               stored_found;
+  logic                                               stored_above;
+  logic        [    ROB_DEPTH-1:0]                    stored_onehot;
+  logic        [ROB_IDX_WIDTH-1:0]                    stored_slot;
+  logic        [         NUM_PC:0]                    outcome_found;
+  logic        [         NUM_PC:0][ROB_IDX_WIDTH-1:0] outcome_pick;
+  logic        [         NUM_PC:0][    ROB_DEPTH-1:0] outcome_onehot;
+  logic        [ OutcomeWidth-1:0]                    outcome;
   logic                                               pick_found;
   logic        [ROB_IDX_WIDTH-1:0]                    pick;
   logic        [    ROB_DEPTH-1:0]                    pick_onehot;
@@ -122,6 +125,10 @@ module thb_fe_rob
   logic        [       NUM_PC-1:0]                    line_hold;
   logic        [       NUM_PC-1:0]                    line_tail;
   logic        [       NUM_PC-1:0][ROB_IDX_WIDTH-1:0] line_next;
+  logic        [       NUM_PC-1:0]                    line_by_pick;
+  logic        [       NUM_PC-1:0][     ID_WIDTH-1:0] line_id;
+  logic        [       NUM_PC-1:0][              1:0] line_resp;
+  logic        [       NUM_PC-1:0]                    line_last;
   logic        [ROB_IDX_WIDTH-1:0]                    bypass_slot;
   logic                                               bypass_tail;
   logic        [ROB_IDX_WIDTH-1:0]                    bypass_next;
@@ -155,6 +162,8 @@ module thb_fe_rob
   logic        [       NUM_PC-1:0][  FwdIdxWidth-1:0] fwd_entry;
   logic        [  FwdIdxWidth-1:0]                    copy_entry;
   logic        [  FwdIdxWidth-1:0]                    flight_entry;
+  logic        [ROB_IDX_WIDTH-1:0]                    flight_rob;
+  logic        [    ROB_DEPTH-1:0]                    flight_onehot;
   logic                                               fwd_release;
   logic        [FwdCountWidth-1:0]                    fwd_free_next;
   logic        [       NUM_PC-1:0]                    fwd_ready_q;
@@ -176,70 +185,107 @@ module thb_fe_rob
 
   // lowest free slot
   always_comb begin
-    alloc_ok   = 1'b0;
-    alloc_slot = '0;
-    for (int i = ROB_DEPTH - 1; i >= 0; i--) begin
-      if (state[i] == SLOT_FREE) begin
-        alloc_ok   = 1'b1;
-        alloc_slot = ROB_IDX_WIDTH'(i);
-      end
+    logic [ROB_DEPTH-1:0] free;
+    logic [ROB_DEPTH-1:0] alloc_onehot;
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      free[i] = (state[i] == SLOT_FREE);
+    end
+    alloc_ok     = (free != '0);
+    alloc_onehot = lowest_set(free);
+    alloc_slot   = '0;
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      alloc_slot = alloc_slot | (ROB_IDX_WIDTH'(i) & {ROB_IDX_WIDTH{alloc_onehot[i]}});
     end
   end
 
-  // youngest beat of the same ID
+  // youngest beat of the same ID, only one slot of an ID has tail set
   always_comb begin
-    pred_found = 1'b0;
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      pred_match[i] = (state[i] != SLOT_FREE) && tail[i] && (id[i] == alloc_id);
+    end
+    pred_found = (pred_match != '0);
     pred_slot  = '0;
     for (int i = 0; i < ROB_DEPTH; i++) begin
-      if (state[i] != SLOT_FREE && tail[i] && id[i] == alloc_id) begin
-        pred_found = 1'b1;
-        pred_slot  = ROB_IDX_WIDTH'(i);
-      end
+      pred_slot = pred_slot | (ROB_IDX_WIDTH'(i) & {ROB_IDX_WIDTH{pred_match[i]}});
     end
   end
 
-  // A line is picked in the cycle before it is sent, from the slots that will be ready and
-  // free of a hold in the next cycle. Lines completing now and successors released by the line
-  // leaving now are included, so a stored line still leaves in the cycle after it is written.
-  // Local beats join a cycle later. A pick that cannot be sent for lack of credit is kept, so
-  // credit only steers the pick register.
+  // A line is picked in the cycle before it is sent, from the slots that will be ready and free of a
+  // hold in the next cycle. The search over the 64 slots reads registers only. Arriving lines and the
+  // successor released by the line leaving now are single slots, ranked against the search result by
+  // index, to keep the tag decode and the successor lookup off the search. The round-robin order
+  // starts above the pick held in the cycle before, not above the pick leaving now, so its mask is a
+  // register. A stored line released by a bypass waits a cycle, because finding it would take a
+  // second lookup behind the tag. A pick that cannot be sent for lack of credit is kept.
   always_comb begin
     for (int i = 0; i < ROB_DEPTH; i++) begin
       eligible[i] = (state[i] == SLOT_READY) && !hold[i];
-      ready_next[i] = (state[i] == SLOT_READY)
-          || (copy_data_valid && fwd_rob[flight_entry] == ROB_IDX_WIDTH'(i));
-      released[i] = pick_valid_q && !pick_tail && (pick_next == ROB_IDX_WIDTH'(i));
-      for (int p = 0; p < NUM_PC; p++) begin
-        arriving[p][i] = rd_line[p].valid && (rd_line[p].rob == ROB_IDX_WIDTH'(i));
-        line_released[p][i] = !line_tail[p] && (line_next[p] == ROB_IDX_WIDTH'(i));
-        ready_next[i] = ready_next[i] || arriving[p][i];
-      end
+      copying[i]  = copy_data_valid && flight_onehot[i];
+      stored[i]   = ((state[i] == SLOT_READY) || copying[i]) && !hold[i] && !pick_onehot_q[i];
     end
+    stored_found  = (stored != '0);
+    stored_above  = ((stored & rr_above) != '0);
+    stored_onehot = stored_above ? lowest_set(stored & rr_above) : lowest_set(stored);
+    stored_slot   = '0;
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      stored_slot = stored_slot | (ROB_IDX_WIDTH'(i) & {ROB_IDX_WIDTH{stored_onehot[i]}});
+    end
+    pick_released = pick_valid_q && !pick_tail
+        && ((state[pick_next] == SLOT_READY) || copying[pick_next]);
   end
 
-  // The pick is formed for each bypass outcome and selected last, because the bypass decision
-  // waits for the hold bit of the arriving line. A bypass only happens with no pick registered.
+  // Entry 0 of each outcome is the search result. An entry can repeat the slot of another, and of
+  // equal ranks the lower entry wins.
   always_comb begin
-    pick_above = set_below(pick_onehot_q);
-    rr_mask = pick_valid_q ? pick_above : rr_above;
+    logic [NumEntries-1:0]                    entry_valid;
+    logic [NumEntries-1:0][ROB_IDX_WIDTH-1:0] entry_slot;
+    logic [NumEntries-1:0][  ROB_IDX_WIDTH:0] entry_rank;
     for (int v = 0; v <= NUM_PC; v++) begin
-      if (v == NUM_PC) begin
-        outcome_candidates[v] = ready_next & (~hold | released) & ~pick_onehot_q;
-      end else begin
-        outcome_candidates[v] = ready_next & (~hold | line_released[v]) & ~arriving[v];
+      entry_valid[0] = stored_found;
+      entry_slot[0] = stored_slot;
+      entry_valid[NumEntries-1] = (v == NUM_PC) && pick_released;
+      entry_slot[NumEntries-1] = pick_next;
+      for (int q = 0; q < NUM_PC; q++) begin
+        if (v == NUM_PC) begin
+          entry_slot[q+1]  = rd_line[q].rob;
+          entry_valid[q+1] = rd_line[q].valid && (!line_hold[q] || line_by_pick[q]);
+        end else if (v == q) begin
+          entry_slot[q+1]  = rd_line[q].rob;
+          entry_valid[q+1] = 1'b0;
+        end else begin
+          entry_slot[q+1] = rd_line[q].rob;
+          entry_valid[q+1] = rd_line[q].valid
+              && (!line_hold[q] || (!line_tail[v] && (line_next[v] == rd_line[q].rob)));
+        end
       end
-      outcome_found[v] = (outcome_candidates[v] != '0);
-      outcome_onehot[v] = ((outcome_candidates[v] & rr_mask) != '0) ?
-          lowest_set(outcome_candidates[v] & rr_mask) : lowest_set(outcome_candidates[v]);
-      outcome_pick[v] = '0;
-      for (int i = 0; i < ROB_DEPTH; i++) begin
-        outcome_pick[v] = outcome_pick[v] | (ROB_IDX_WIDTH'(i) & {ROB_IDX_WIDTH{outcome_onehot[v][i]}});
+      entry_rank[0] = {!stored_above, stored_slot};
+      for (int e = 1; e < NumEntries; e++) begin
+        entry_rank[e] = {!(entry_slot[e] > rr_pos), entry_slot[e]};
+      end
+
+      outcome_found[v]  = (entry_valid != '0);
+      outcome_pick[v]   = '0;
+      outcome_onehot[v] = '0;
+      for (int e = 0; e < NumEntries; e++) begin
+        logic wins;
+        wins = entry_valid[e];
+        for (int f = 0; f < NumEntries; f++) begin
+          if (f < e) begin
+            wins = wins && (!entry_valid[f] || (entry_rank[e] < entry_rank[f]));
+          end else if (f > e) begin
+            wins = wins && (!entry_valid[f] || (entry_rank[e] <= entry_rank[f]));
+          end
+        end
+        outcome_pick[v] = outcome_pick[v] | (entry_slot[e] & {ROB_IDX_WIDTH{wins}});
+        if (wins) begin
+          outcome_onehot[v] = outcome_onehot[v] | ((e == 0) ? stored_onehot : ROB_DEPTH'(1) << entry_slot[e]);
+        end
       end
     end
     outcome     = bypass ? OutcomeWidth'(bypass_pc) : OutcomeWidth'(NUM_PC);
     pick_found  = outcome_found[outcome];
-    pick_onehot = outcome_onehot[outcome];
     pick        = outcome_pick[outcome];
+    pick_onehot = outcome_onehot[outcome];
   end
 
   assign credit = (OutCountWidth'(out_count) + OutCountWidth'(inflight_valid)) < OutCountWidth'(OutDepth);
@@ -280,28 +326,31 @@ module thb_fe_rob
     pick_src = line_src_e'(src_bits);
   end
 
-  // A line goes straight to R only when nothing is queued ahead of it.
+  // A line goes straight to R only when nothing is queued ahead of it. Only the first valid line is
+  // tried, so the R data select waits for the valid bits alone and not for the hold lookup.
   always_comb begin
     for (int p = 0; p < NUM_PC; p++) begin
       line_hold[p] = hold[rd_line[p].rob];
       line_tail[p] = tail[rd_line[p].rob];
       line_next[p] = next[rd_line[p].rob];
+      line_id[p] = id[rd_line[p].rob];
+      line_resp[p] = resp[rd_line[p].rob];
+      line_last[p] = last[rd_line[p].rob];
+      line_by_pick[p] = pick_valid_q && !pick_tail && (pick_next == rd_line[p].rob);
     end
-    bypass = 1'b0;
     bypass_pc = 1'b0;
-    if (!pick_valid_q && out_empty && !inflight_valid) begin
-      for (int p = NUM_PC - 1; p >= 0; p--) begin
-        if (rd_line[p].valid && !line_hold[p]) begin
-          bypass = 1'b1;
-          bypass_pc = p[0];
-        end
+    for (int p = NUM_PC - 1; p >= 0; p--) begin
+      if (rd_line[p].valid) begin
+        bypass_pc = p[0];
       end
     end
+    bypass = !pick_valid_q && out_empty && !inflight_valid && rd_line[bypass_pc].valid
+        && !line_hold[bypass_pc];
     bypass_slot = rd_line[bypass_pc].rob;
     bypass_tail = line_tail[bypass_pc];
     bypass_next = line_next[bypass_pc];
-    send_valid  = send_ram || bypass;
-    send_slot   = send_ram ? pick_q : bypass_slot;
+    send_valid = send_ram || bypass;
+    send_slot = send_ram ? pick_q : bypass_slot;
   end
 
   // slot state
@@ -318,6 +367,7 @@ module thb_fe_rob
       tail      <= '0;
       next      <= '0;
       rr_above  <= ~ROB_DEPTH'(1);
+      rr_pos    <= '0;
     end else begin
       if (alloc_valid) begin
         state[alloc_slot] <= alloc_local ? SLOT_READY : SLOT_WAIT;
@@ -326,9 +376,11 @@ module thb_fe_rob
         last[alloc_slot]  <= alloc_last;
         hold[alloc_slot]  <= pred_found && !(send_valid && send_slot == pred_slot);
         tail[alloc_slot]  <= 1'b1;
-        if (pred_found) begin
-          tail[pred_slot] <= 1'b0;
-          next[pred_slot] <= alloc_slot;
+        for (int i = 0; i < ROB_DEPTH; i++) begin
+          if (pred_match[i]) begin
+            tail[i] <= 1'b0;
+            next[i] <= alloc_slot;
+          end
         end
       end
 
@@ -347,7 +399,7 @@ module thb_fe_rob
       end
 
       if (copy_data_valid) begin
-        state[fwd_rob[flight_entry]] <= SLOT_READY;
+        state[flight_rob] <= SLOT_READY;
       end
 
       if (bypass) begin
@@ -368,8 +420,9 @@ module thb_fe_rob
         hold[pick_next] <= 1'b0;
       end
 
-      if (send_ram) begin
-        rr_above <= pick_above;
+      if (pick_valid_q) begin
+        rr_above <= set_below(pick_onehot_q);
+        rr_pos   <= pick_q;
       end
     end
   end
@@ -439,10 +492,10 @@ module thb_fe_rob
       out_push_data.resp = inflight_resp;
       out_push_data.last = inflight_last;
     end else begin
-      out_push_data.id   = id[bypass_slot];
+      out_push_data.id   = line_id[bypass_pc];
       out_push_data.data = rd_line[bypass_pc].data;
-      out_push_data.resp = rd_line[bypass_pc].error ? AXI_RESP_SLVERR : resp[bypass_slot];
-      out_push_data.last = last[bypass_slot];
+      out_push_data.resp = rd_line[bypass_pc].error ? AXI_RESP_SLVERR : line_resp[bypass_pc];
+      out_push_data.last = line_last[bypass_pc];
     end
   end
 
@@ -522,11 +575,13 @@ module thb_fe_rob
       for (int e = 0; e < FWD_DEPTH; e++) begin
         fwd_state[e] <= FWD_FREE;
       end
-      fwd_wdb      <= '0;
-      fwd_rob      <= '0;
-      flight_entry <= '0;
-      fwd_ready_q  <= '0;
-      fwd_turn     <= '0;
+      fwd_wdb       <= '0;
+      fwd_rob       <= '0;
+      flight_entry  <= '0;
+      flight_rob    <= '0;
+      flight_onehot <= '0;
+      fwd_ready_q   <= '0;
+      fwd_turn      <= '0;
     end else begin
       for (int p = 0; p < NUM_PC; p++) begin
         if (fwd[p].valid) begin
@@ -538,6 +593,8 @@ module thb_fe_rob
       if (copy_grant) begin
         fwd_state[copy_entry] <= FWD_FLIGHT;
         flight_entry          <= copy_entry;
+        flight_rob            <= fwd_rob[copy_entry];
+        flight_onehot         <= ROB_DEPTH'(1) << fwd_rob[copy_entry];
       end
       if (copy_data_valid) begin
         fwd_state[flight_entry] <= FWD_FULL;
@@ -598,6 +655,10 @@ module thb_fe_rob
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid_q && !send_ram |=> pick_valid_q && $stable(pick_q));
 
+  one_predecessor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(pred_match));
+
   send_or_bypass :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(send_ram && bypass));
@@ -609,6 +670,11 @@ module thb_fe_rob
   copy_data_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
     copy_data_valid |-> fwd_state[flight_entry] == FWD_FLIGHT);
+
+  flight_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_data_valid
+      |-> flight_rob == fwd_rob[flight_entry] && flight_onehot == (ROB_DEPTH'(1) << flight_rob));
 
   r_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
