@@ -50,6 +50,8 @@ module thb_refresh_power
   } state_e;
 
   state_e                     state;
+  state_e                     state_next;
+  logic                       block_all_q;
   logic                       to_self_ref;
   logic                       by_request;
   logic   [SR_IDLE_WIDTH-1:0] idle_count;
@@ -97,115 +99,153 @@ module thb_refresh_power
   // power state machine
   // An entry is abandoned while a refresh is urgent and tried again later. A PDE or PREA that
   // has not issued is withdrawn from the candidate register, so no refresh waits behind it.
+  always_comb begin
+    state_next = state;
+    case (state)
+      PW_ACTIVE: begin
+        if (shutdown) begin
+          if (!init_done) begin
+            state_next = PW_DONE;
+          end else if (all_idle && !units_busy && !any_urgent) begin
+            state_next = PW_CLOSE_WAIT;
+          end
+        end else if (sr_go && !any_urgent) begin
+          state_next = PW_CLOSE_WAIT;
+        end else if (pd_go) begin
+          state_next = PW_PDE;
+        end
+      end
+      // A PDE that issues in the cycle a debt rises goes straight on to the PDX.
+      PW_PDE: begin
+        if (issued) begin
+          state_next = pd_abort ? PW_PDX : PW_POWER_DOWN;
+        end else if (pd_abort) begin
+          state_next = PW_ACTIVE;
+        end
+      end
+      PW_POWER_DOWN: begin
+        if (!all_idle || any_due_next || shutdown || sr_go) begin
+          state_next = PW_PDX;
+        end
+      end
+      PW_PDX: begin
+        if (issued) begin
+          state_next = PW_ACTIVE;
+        end
+      end
+      PW_CLOSE_WAIT: begin
+        if (close_abort) begin
+          state_next = PW_ACTIVE;
+        end else if (!units_busy) begin
+          state_next = PW_CLOSE_SETTLE;
+        end
+      end
+      PW_CLOSE_SETTLE: begin
+        if (close_abort) begin
+          state_next = PW_ACTIVE;
+        end else if (wait_count == '0) begin
+          state_next = PW_PREA0;
+        end
+      end
+      PW_PREA0: begin
+        if (issued) begin
+          state_next = PW_PREA1;
+        end else if (close_abort) begin
+          state_next = PW_ACTIVE;
+        end
+      end
+      PW_PREA1: begin
+        if (issued) begin
+          state_next = to_self_ref ? PW_FLUSH : PW_DONE;
+        end else if (close_abort) begin
+          state_next = PW_ACTIVE;
+        end
+      end
+      PW_FLUSH: begin
+        if (!units_busy && sr_abort) begin
+          state_next = PW_ACTIVE;
+        end else if (!units_busy && !any_due) begin
+          state_next = PW_SRE;
+        end
+      end
+      PW_SRE: begin
+        if (issued) begin
+          state_next = PW_SELF_REF;
+        end else if (sr_abort && !locked) begin
+          state_next = PW_ACTIVE;
+        end
+      end
+      PW_SELF_REF: begin
+        if (sr_leave) begin
+          state_next = PW_SRX;
+        end else if (shutdown && wait_count == WAIT_WIDTH'(SHUTDOWN_WAIT_CYCLES)) begin
+          state_next = PW_DONE;
+        end
+      end
+      PW_SRX: begin
+        if (issued) begin
+          state_next = PW_ACTIVE;
+        end
+      end
+      PW_DONE: begin
+        state_next = PW_DONE;
+      end
+      default: begin
+        state_next = PW_ACTIVE;
+      end
+    endcase
+  end
+
+  // The bank block is registered from the next state, because its decode fans out to every
+  // bank block and from there into the schedulers' candidate registers.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= PW_ACTIVE;
+      block_all_q <= 1'b0;
+    end else begin
+      state <= state_next;
+      block_all_q <= state_next inside {PW_CLOSE_SETTLE, PW_PREA0, PW_PREA1, PW_FLUSH, PW_SRE,
+          PW_DONE};
+    end
+  end
+
+  // entry kind and wait counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       to_self_ref <= 1'b0;
-      by_request <= 1'b0;
-      wait_count <= '0;
+      by_request  <= 1'b0;
+      wait_count  <= '0;
     end else begin
       case (state)
         PW_ACTIVE: begin
           if (shutdown) begin
-            if (!init_done) begin
-              state <= PW_DONE;
-            end else if (all_idle && !units_busy && !any_urgent) begin
-              state <= PW_CLOSE_WAIT;
+            if (init_done && all_idle && !units_busy && !any_urgent) begin
               to_self_ref <= 1'b0;
             end
           end else if (sr_go && !any_urgent) begin
-            state <= PW_CLOSE_WAIT;
             to_self_ref <= 1'b1;
-            by_request <= !sr_idle_reached;
-          end else if (pd_go) begin
-            state <= PW_PDE;
-          end
-        end
-        // A PDE that issues in the cycle a debt rises goes straight on to the PDX.
-        PW_PDE: begin
-          if (issued) begin
-            state <= pd_abort ? PW_PDX : PW_POWER_DOWN;
-          end else if (pd_abort) begin
-            state <= PW_ACTIVE;
-          end
-        end
-        PW_POWER_DOWN: begin
-          if (!all_idle || any_due_next || shutdown || sr_go) begin
-            state <= PW_PDX;
-          end
-        end
-        PW_PDX: begin
-          if (issued) begin
-            state <= PW_ACTIVE;
+            by_request  <= !sr_idle_reached;
           end
         end
         PW_CLOSE_WAIT: begin
           wait_count <= WAIT_WIDTH'(SETTLE_CYCLES);
-          if (close_abort) begin
-            state <= PW_ACTIVE;
-          end else if (!units_busy) begin
-            state <= PW_CLOSE_SETTLE;
-          end
         end
         PW_CLOSE_SETTLE: begin
-          if (close_abort) begin
-            state <= PW_ACTIVE;
-          end else if (wait_count != '0) begin
+          if (!close_abort && wait_count != '0) begin
             wait_count <= wait_count - 1'b1;
-          end else begin
-            state <= PW_PREA0;
-          end
-        end
-        PW_PREA0: begin
-          if (issued) begin
-            state <= PW_PREA1;
-          end else if (close_abort) begin
-            state <= PW_ACTIVE;
-          end
-        end
-        PW_PREA1: begin
-          if (issued) begin
-            state <= to_self_ref ? PW_FLUSH : PW_DONE;
-          end else if (close_abort) begin
-            state <= PW_ACTIVE;
-          end
-        end
-        PW_FLUSH: begin
-          if (!units_busy && sr_abort) begin
-            state <= PW_ACTIVE;
-          end else if (!units_busy && !any_due) begin
-            state <= PW_SRE;
           end
         end
         PW_SRE: begin
           if (issued) begin
-            state <= PW_SELF_REF;
             wait_count <= '0;
-          end else if (sr_abort && !locked) begin
-            state <= PW_ACTIVE;
           end
         end
         PW_SELF_REF: begin
-          if (sr_leave) begin
-            state <= PW_SRX;
-          end else if (shutdown) begin
-            if (wait_count == WAIT_WIDTH'(SHUTDOWN_WAIT_CYCLES)) begin
-              state <= PW_DONE;
-            end else begin
-              wait_count <= wait_count + 1'b1;
-            end
+          if (!sr_leave && shutdown && wait_count != WAIT_WIDTH'(SHUTDOWN_WAIT_CYCLES)) begin
+            wait_count <= wait_count + 1'b1;
           end
-        end
-        PW_SRX: begin
-          if (issued) begin
-            state <= PW_ACTIVE;
-          end
-        end
-        PW_DONE: begin
-          state <= PW_DONE;
         end
         default: begin
-          state <= PW_ACTIVE;
         end
       endcase
     end
@@ -251,7 +291,7 @@ module thb_refresh_power
     endcase
   end
 
-  assign block_all = state inside {PW_CLOSE_SETTLE, PW_PREA0, PW_PREA1, PW_FLUSH, PW_SRE, PW_DONE};
+  assign block_all = block_all_q;
   // Refresh may start while a PDX or a self-refresh close waits in the candidate, so the power
   // command and the refresh settle overlap.
   assign allow_units = state inside {PW_ACTIVE, PW_PDX, PW_CLOSE_WAIT, PW_CLOSE_SETTLE, PW_PREA0,
@@ -265,6 +305,10 @@ module thb_refresh_power
   entry_without_refresh :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid && req_cmd inside {ROW_PDE, ROW_SRE} |-> !units_busy);
+
+  block_follows_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_all == (state inside {PW_CLOSE_SETTLE, PW_PREA0, PW_PREA1, PW_FLUSH, PW_SRE, PW_DONE}));
 
   done_is_final :
   assert property (@(posedge clk) disable iff (!rst_n) state == PW_DONE |=> state == PW_DONE);
