@@ -17,6 +17,7 @@ package tb_env_pkg;
     `include "tb_env_axi.svh"
     `include "tb_apb.svh"
     `include "tb_tests.svh"
+    `include "tb_tests_stream.svh"
     `include "tb_smoke.svh"
     `include "tb_targets.svh"
   endclass

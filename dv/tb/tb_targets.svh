@@ -256,6 +256,10 @@ task run_test(string name);
     "test_target_random_read": test_target_random_read();
     "test_target_act_earliest": test_target_act_earliest();
     "test_target_idle_latency": test_target_idle_latency();
+    "test_write_streaming": test_write_streaming();
+    "test_write_streaming_ecc": test_write_streaming_ecc();
+    "test_mixed_stream": test_mixed_stream();
+    "test_read_rl_range": test_read_rl_range();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");

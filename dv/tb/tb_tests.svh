@@ -851,8 +851,8 @@ task lone_write_latency(tb_burst burst, int budget, bit rmw, string what);
   wait_idle(4000, what);
 endtask
 
-// Refresh stays off, because the refreshes pulled in after initialization can hold the banks
-// for up to two tRFC.
+// The first two cases keep refresh off and check the bounds without refresh. The sweeps after
+// them run with refresh on and check the bounds for a debt at or below zero.
 task test_lone_write_latency();
   longint unsigned address;
 
@@ -885,6 +885,12 @@ task test_lone_write_latency();
   read_line(address, 4);
   wait_idle(4000, "read of the merged line");
   check_device_image();
+
+  // refresh on, requests swept around pull-ins
+  lone_requests_around_refresh(1'b0, 1'b0);
+  lone_requests_around_refresh(1'b1, 1'b0);
+  lone_requests_around_refresh(1'b0, 1'b1);
+  lone_requests_around_refresh(1'b1, 1'b1);
 endtask
 
 // CATTRIP (DR-9 and writes in flight)
