@@ -260,6 +260,9 @@ task run_test(string name);
     "test_write_streaming_ecc": test_write_streaming_ecc();
     "test_mixed_stream": test_mixed_stream();
     "test_read_rl_range": test_read_rl_range();
+    "test_power_down_abort": test_power_down_abort();
+    "test_self_refresh_abort": test_self_refresh_abort();
+    "test_cattrip_in_init": test_cattrip_in_init();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");

@@ -5,12 +5,35 @@ bit write_slot_monitor = 1'b0;
 longint unsigned read_issues[NUM_PC][$];
 bit record_reads = 1'b0;
 
+typedef struct {
+  longint unsigned cycle;
+  thb_row_cmd_e cmd;
+  int pc;
+} row_event_t;
+
+row_event_t row_events[$];
+bit record_rows = 1'b0;
+longint unsigned rise_cycles[$];
+int rise_total = 0;
+
 // write data slots and read commands seen at the PHY
 task watch_phy();
   forever begin
     @(negedge vif.clk);
     for (int pc = 0; pc < NUM_PC; pc++)
     for (int s = 0; s < NUM_SLOTS; s++) if (vif.phy_req.wdata[pc][s].valid === 1'b1) write_slots++;
+    if (record_rows) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        thb_row_slot_t command;
+        command = vif.phy_req.row[s];
+        if (command.cmd != ROW_NOP) row_events.push_back('{cycle, command.cmd, int'(command.pc)});
+      end
+    end
+
+    // a rise of PC0's debt, seen one cycle after the checker counted it
+    if (rules.debt[0] + rules.refresh_commands[0] > rise_total) rise_cycles.push_back(cycle - 1);
+    rise_total = rules.debt[0] + rules.refresh_commands[0];
+
     if (record_reads) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         thb_col_slot_t command;
@@ -362,4 +385,423 @@ task wait_refresh_bank(int pc, output int bank);
   end
   expect_true(bank >= 0, $sformatf("no REFSB on PC%0d within %0d cycles", pc, waited));
   if (bank < 0) bank = 0;
+endtask
+
+// first row command of a kind carried in a cycle at or after from, or -1
+function longint first_row_event(thb_row_cmd_e kind, longint from, int pc = -1);
+  foreach (row_events[i]) begin
+    if (row_events[i].cmd == kind && longint'(row_events[i].cycle) >= from &&
+        (pc < 0 || row_events[i].pc == pc))
+      return longint'(row_events[i].cycle);
+  end
+  return -1;
+endfunction
+
+// a lone line request sent now, with its handshake and entry cycles
+task lone_request(bit is_write, longint unsigned address, output longint handshake,
+                  output longint arrival);
+  if (is_write) begin
+    write_line(address, 7);
+    while (w_queue.size() != 0) @(negedge vif.clk);
+    handshake = longint'(cycle) - 1;
+    arrival = handshake + 1;
+  end else begin
+    longint unsigned accepted;
+    accepted = ar_count;
+    read_line(address, 8);
+    while (ar_count == accepted) @(negedge vif.clk);
+    handshake = longint'(last_ar_cycle);
+    arrival = handshake + 2;
+  end
+endtask
+
+// wait until the request has completed and, for a write, its WR has gone out
+task complete_request(bit is_write, longint unsigned writes_before, string what);
+  int waited;
+  wait_idle(6000, what);
+  waited = 0;
+  while (is_write && rules.write_commands == writes_before && waited < 6000) begin
+    @(posedge vif.clk);
+    waited++;
+  end
+  expect_true(!is_write || rules.write_commands > writes_before, {what, ": no WR reached the PHY"});
+endtask
+
+// a read of one line that completes on an active channel, giving the cycle it completed in
+task wake_read(longint unsigned address, output longint done);
+  read_line(address, 9);
+  wait_idle(6000, "wake-up read");
+  done = longint'(cycle);
+endtask
+
+// requests placed around the power-down entry, and debt rises placed around it
+task test_power_down_abort();
+  longint done;
+  longint entry;
+  longint pde;
+  longint pdx;
+  longint handshake;
+  longint arrival;
+  longint rise;
+  int delay;
+  int offsets[$];
+  int withdrawn;
+  int exited;
+  int in_rise_cycle;
+  int idle_start;
+  int interval;
+  longint unsigned wake;
+  bit [31:0] status;
+
+  // requests against a pending PDE, refresh off so that only the request decides
+  default_settings();
+  refresh_enable = 1'b0;
+  pd_enable = 1'b1;
+  pd_idle = 32;
+  apply_reset(10);
+  initialize();
+  start_phy_watch();
+  row_events.delete();
+  record_rows = 1'b1;
+  wake = line_address(1'b0, 1, 40, 0);
+  wake_read(wake, done);
+  wait_power(PWR_POWER_DOWN, 4000, "power-down entry");
+  pde = first_row_event(ROW_PDE, done);
+  delay = int'(pde - done);
+  $display("power-down: PDE %0d cycles after the last read completed", delay);
+  offsets = '{-6, -4, -3, -2, -1, 0, 1, 2, 3, 4, 6};
+  withdrawn = 0;
+  exited = 0;
+  foreach (offsets[k]) begin
+    bit is_write;
+    longint unsigned writes_before;
+    string what;
+    is_write = (k % 2 == 1);
+    what = $sformatf("%s at PDE %0d", is_write ? "write" : "read", offsets[k]);
+    wait_power(PWR_POWER_DOWN, 4000, "power-down entry");
+    wake_read(wake, done);
+    repeat (delay + offsets[k] - 2) @(posedge vif.clk);
+    writes_before = rules.write_commands;
+    lone_request(is_write, line_address(1'(k % 2), 2 + k % 8, 60 + k, k % 16), handshake, arrival);
+    complete_request(is_write, writes_before, what);
+    expect_true(rules.power == PWR_ACTIVE, {what, ": completed in power-down"});
+
+    // a PDE carried after the arrival was not withdrawn
+    pde = first_row_event(ROW_PDE, done);
+    if (pde >= 0 && pde <= longint'(cycle)) begin
+      expect_true(pde <= arrival, $sformatf(
+                  "%s: PDE carried in cycle %0d, after the arrival in cycle %0d", what, pde,
+                  arrival));
+      pdx = first_row_event(ROW_PDX, pde);
+      expect_true(pdx > pde, {what, ": no PDX after the PDE"});
+      exited++;
+    end else withdrawn++;
+    $display("%s: handshake %0d cycles after the last read, PDE %s", what, handshake - done,
+             (pde >= 0 && pde <= longint'(cycle)) ? $sformatf("in cycle %0d, arrival %0d", pde - done,
+             arrival - done) : "withdrawn or not due");
+  end
+  expect_true(withdrawn > 0 && exited > 0, $sformatf(
+              "sweep missed the PDE: %0d requests before it, %0d after it", withdrawn, exited));
+  reg_read(REG_STATUS, status);
+
+  // debt rises against a pending PDE; PD_IDLE places the PDE at a chosen distance from a rise
+  default_settings();
+  pd_enable = 1'b1;
+  pd_idle = 64;
+  refresh_pull_in = 0;
+  apply_reset(10);
+  initialize();
+  row_events.delete();
+  rise_cycles.delete();
+  interval = interval_cycles();
+  while (rise_cycles.size() == 0) @(posedge vif.clk);
+  rise = longint'(rise_cycles[$]);
+  delay = 0;
+  while (first_row_event(ROW_PDE, rise) < 0 && delay < 4000) begin
+    @(posedge vif.clk);
+    delay++;
+  end
+  pde = first_row_event(ROW_PDE, rise);
+  expect_true(pde >= 0, "no PDE after the first debt rise");
+  idle_start = int'(pde - rise) - pd_idle;
+  $display("power-down: PDE %0d cycles after a debt rise with PD_IDLE %0d", pde - rise, pd_idle);
+  offsets = '{-6, -3, -2, -1, 0, 1, 2, 3, 6};
+  withdrawn = 0;
+  exited = 0;
+  in_rise_cycle = 0;
+  foreach (offsets[k]) begin
+    int count;
+    string what;
+    what = $sformatf("debt rise at PDE %0d", -offsets[k]);
+    count = rise_cycles.size();
+    while (rise_cycles.size() == count) @(posedge vif.clk);
+    rise = longint'(rise_cycles[$]);
+    reg_write(REG_PD_IDLE, 32'(interval + offsets[k] - idle_start));
+    while (rise_cycles.size() == count + 1) @(posedge vif.clk);
+    rise = longint'(rise_cycles[$]);
+    repeat (40) @(posedge vif.clk);
+
+    // PDE before the rise, in its cycle (one cycle either way for the checker's phase) or never
+    pde = first_row_event(ROW_PDE, rise - 30);
+    if (pde >= 0 && pde < rise + 30) begin
+      expect_true(pde <= rise + 1, $sformatf(
+                  "%s: PDE carried %0d cycles after PC0's debt rose", what, pde - rise));
+      pdx = first_row_event(ROW_PDX, pde);
+      expect_true(pdx >= 0 && pdx <= (pde > rise ? pde : rise) + (timing.tcke + 1) / 2 + 3,
+                  $sformatf("%s: PDE in cycle %0d, debt rose in %0d, PDX in %0d", what, pde, rise,
+                            pdx));
+      if (pde >= rise - 1) in_rise_cycle++;
+      else exited++;
+    end else withdrawn++;
+    expect_true(first_row_event(ROW_REF, rise, 0) >= 0 && first_row_event(ROW_REF, rise, 1) >= 0,
+                {what, ": no refresh after the rise"});
+    $display("%s: PDE %s", what, (pde >= 0 && pde < rise + 30) ? $sformatf(
+             "%0d cycles from the rise", pde - rise) : "withdrawn");
+  end
+  expect_true(withdrawn > 0 && exited > 0, $sformatf(
+              "sweep missed the rise: %0d PDEs before it, %0d withdrawn", exited, withdrawn));
+  $display("debt rises: %0d PDEs before, %0d in the rise cycle, %0d withdrawn", exited,
+           in_rise_cycle, withdrawn);
+  record_rows = 1'b0;
+  read_line(wake, 1);
+  wait_idle(4000, "read after the sweep");
+endtask
+
+// requests placed around the self-refresh entry, and urgent refreshes placed in its close
+task test_self_refresh_abort();
+  longint done;
+  longint sre;
+  longint srx;
+  longint prea;
+  longint handshake;
+  longint arrival;
+  longint rise;
+  longint write_start;
+  int delay;
+  int close_delay;
+  int offsets[$];
+  int withdrawn;
+  int exited;
+  int in_close;
+  int urgency_limit;
+  longint unsigned wake;
+  bit [31:0] status;
+
+  // requests against a pending entry, refresh off so that only the request decides
+  default_settings();
+  refresh_enable = 1'b0;
+  sr_enable = 1'b1;
+  sr_idle = 40;
+  apply_reset(10);
+  initialize();
+  start_phy_watch();
+  row_events.delete();
+  record_rows = 1'b1;
+  wake = line_address(1'b1, 3, 41, 0);
+  wake_read(wake, done);
+  wait_power(PWR_SELF_REF, 4000, "self-refresh entry");
+  sre = first_row_event(ROW_SRE, done);
+  delay = int'(sre - done);
+  prea = first_row_event(ROW_PREA, done);
+  $display("self-refresh: PREA %0d and SRE %0d cycles after the last read completed", prea - done,
+           delay);
+  offsets = '{-12, -9, -7, -5, -4, -3, -2, -1, 0, 1, 2, 4};
+  withdrawn = 0;
+  exited = 0;
+  foreach (offsets[k]) begin
+    bit is_write;
+    longint unsigned writes_before;
+    string what;
+    is_write = (k % 2 == 1);
+    what = $sformatf("%s at SRE %0d", is_write ? "write" : "read", offsets[k]);
+    wait_power(PWR_SELF_REF, 4000, "self-refresh entry");
+    wake_read(wake, done);
+    repeat (delay + offsets[k] - 2) @(posedge vif.clk);
+    writes_before = rules.write_commands;
+    lone_request(is_write, line_address(1'(k % 2), 4 + k % 8, 70 + k, k % 16), handshake, arrival);
+    complete_request(is_write, writes_before, what);
+    expect_true(rules.power == PWR_ACTIVE, {what, ": completed in self-refresh"});
+
+    // an SRE carried before the request completed must have been left again
+    sre = first_row_event(ROW_SRE, done);
+    if (sre >= 0 && sre <= longint'(cycle)) begin
+      srx = first_row_event(ROW_SRX, sre);
+      expect_true(srx > sre, {what, ": no SRX after the SRE"});
+      exited++;
+    end else withdrawn++;
+    $display("%s: handshake %0d cycles after the last read, arrival %0d, SRE %s", what,
+             handshake - done, arrival - done, (sre >= 0 && sre <= longint'(cycle)) ? $sformatf(
+             "in cycle %0d", sre - done) : "withdrawn");
+  end
+  expect_true(withdrawn > 0 && exited > 0, $sformatf(
+              "sweep missed the SRE: %0d requests before it, %0d after it", withdrawn, exited));
+
+  // urgent refreshes in the close: every positive debt is urgent, and SRX restarts the counters
+  default_settings();
+  refresh_postpone = 1;
+  refresh_pull_in = 0;
+  apply_reset(10);
+  initialize();
+  row_events.delete();
+  urgency_limit = (timing.tras > timing.tccd + ((timing.trtp > timing.wl + 2 + timing.twr) ?
+      timing.trtp : timing.wl + 2 + timing.twr) ? timing.tras : timing.tccd + ((timing.trtp >
+      timing.wl + 2 + timing.twr) ? timing.trtp : timing.wl + 2 + timing.twr)) + timing.trp +
+      timing.trfc + timing.tccd + 17;
+  sr_request = 1'b1;
+  reg_write(REG_CTRL, ctrl_value(1'b1, 1'b0));
+  wait_power(PWR_SELF_REF, 4000, "self-refresh entry");
+  offsets = '{-400, -10, -8, -6, -5, -4, -3, -2, -1, 0, 1, 2, 4};
+  close_delay = 0;
+  in_close = 0;
+  foreach (offsets[k]) begin
+    string what;
+    longint refresh[NUM_PC];
+    what = $sformatf("close %0d cycles from the rise", offsets[k]);
+
+    // leave self-refresh and open a bank in each PC
+    sr_request = 1'b0;
+    reg_write(REG_CTRL, ctrl_value(1'b1, 1'b0));
+    wait_power(PWR_ACTIVE, 4000, "self-refresh exit");
+    repeat (timing.txs / 2 + 4) @(posedge vif.clk);
+    for (int i = 0; i < 4; i++) read_line(line_address(1'(i % 2), 6 + i, 80 + k, i), 2);
+    wait_idle(4000, "reads that open banks");
+    rise = longint'(cycle) + cycles_to_rise(0);
+
+    // the first entry has no rise near it and measures the delay to its PREA
+    sr_request = 1'b1;
+    if (k > 0) begin
+      delay = int'(rise - longint'(cycle)) + offsets[k] - close_delay;
+      expect_true(delay > 0, {what, ": phase already passed"});
+      repeat (delay) @(posedge vif.clk);
+    end
+    write_start = longint'(cycle);
+    reg_write(REG_CTRL, ctrl_value(1'b1, 1'b0));
+    wait_power(PWR_SELF_REF, 4000, {what, ": self-refresh entry"});
+    repeat (4) @(posedge vif.clk);
+    prea = first_row_event(ROW_PREA, write_start);
+    sre = first_row_event(ROW_SRE, write_start);
+    if (k == 0) begin
+      close_delay = int'(prea - write_start);
+      $display("self-refresh: PREA %0d cycles after the SR_REQ write began", close_delay);
+      continue;
+    end
+    reg_read(REG_STATUS, status);
+    expect_true(status[5:4] == 2'd2, $sformatf("%s: STATUS.POWER %0d after SRE", what, status[5:4]));
+
+    // the counters are held from the SRE, so a rise after it is not seen
+    if (sre <= rise + 1) begin
+      $display("%s: PREA %0d, SRE %0d cycles from the rise", what, prea - rise, sre - rise);
+      continue;
+    end
+
+    // both refreshes go out within U of the urgency and before the SRE
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      refresh[pc] = first_row_event(ROW_REF, rise - 2, pc);
+      expect_true(refresh[pc] >= 0 && refresh[pc] < sre, $sformatf(
+                  "%s: no REF of PC%0d between the rise and the SRE", what, pc));
+      expect_true(2 * (refresh[pc] - rise) + 1 <= urgency_limit + 2, $sformatf(
+                  "%s: REF of PC%0d %0d slots after the rise, U is %0d", what, pc,
+                  2 * (refresh[pc] - rise) + 1, urgency_limit));
+    end
+    if (prea >= 0 && prea < rise && sre > rise) in_close++;
+    $display("%s: PREA %0d, REF %0d and %0d, SRE %0d cycles from the rise", what, prea - rise,
+             refresh[0] - rise, refresh[1] - rise, sre - rise);
+  end
+  expect_true(in_close > 0, "no rise fell between the PREA and the SRE of an entry");
+  $display("urgent refresh in the close: %0d of %0d entries", in_close, offsets.size() - 1);
+  sr_request = 1'b0;
+  reg_write(REG_CTRL, ctrl_value(1'b1, 1'b0));
+  wait_power(PWR_ACTIVE, 4000, "self-refresh exit");
+  record_rows = 1'b0;
+  read_line(wake, 1);
+  wait_idle(4000, "read after the sweep");
+endtask
+
+// CATTRIP at one step of the init sequence: the sequence stops there and INIT_DONE stays 0
+task cattrip_in_init(int step, string what);
+  bit [31:0] status;
+  longint unsigned commands;
+  longint unsigned columns;
+  longint cattrip_cycle;
+  bit reset_level;
+  bit cke_level;
+  int waited;
+  default_settings();
+  mr_enable = 16'hFFFF;
+  reset_hold_cycles = (step == 0) ? 300 : 16;
+  power_up_cycles = (step == 2) ? 300 : 8;
+  phy_ready_level = (step != 1);
+  apply_reset(10);
+  program_registers();
+  reg_write(REG_CTRL, ctrl_value(1'b1, 1'b0));
+  reg_write(REG_CTRL, ctrl_value(1'b1, 1'b1));
+  rules.init_start = longint'(cycle) + 1;
+
+  // reach the step
+  case (step)
+    0: repeat (100) @(posedge vif.clk);
+    1, 2: begin
+      waited = 0;
+      while (vif.phy_req.dram_rst_n !== 1'b1 && waited < 2000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      repeat (100) @(posedge vif.clk);
+    end
+    default: begin
+      waited = 0;
+      while (rules.last_mr_index < 2 && waited < 4000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+    end
+  endcase
+  expect_true(!rules.init_complete, {what, ": init completed before CATTRIP"});
+  cattrip_level = 1'b1;
+  while (cattrip_first_cycle < 0) @(posedge vif.clk);
+  cattrip_cycle = cattrip_first_cycle;
+
+  // commands already chosen may still reach the PHY in the next cycle
+  @(negedge vif.clk);
+  while (longint'(cycle) < cattrip_cycle + 2) @(negedge vif.clk);
+  commands = rules.commands_seen;
+  columns = rules.col_commands;
+  reset_level = vif.phy_req.dram_rst_n;
+  cke_level = vif.phy_req.cke;
+  if (step == 1) phy_ready_level = 1'b1;
+
+  // nothing moves from here on, and requests are refused
+  for (int i = 0; i < 4; i++) begin
+    write_line(line_address(1'(i % 2), i, 9, i), 1);
+    read_line(line_address(1'(i % 2), i, 9, i), 2);
+  end
+  waited = 0;
+  while (waited < 800) begin
+    @(negedge vif.clk);
+    waited++;
+    if (vif.phy_req.dram_rst_n !== reset_level || vif.phy_req.cke !== cke_level) break;
+  end
+  expect_true(waited == 800, $sformatf(
+              "%s: dram_rst_n %0d and cke %0d after CATTRIP, now %0d and %0d", what, reset_level,
+              cke_level, vif.phy_req.dram_rst_n, vif.phy_req.cke));
+  wait_idle(4000, {what, ": requests after CATTRIP"});
+  expect_true(rules.commands_seen == commands, $sformatf(
+              "%s: %0d commands from cycle %0d, two cycles after CATTRIP rose", what,
+              rules.commands_seen - commands, cattrip_cycle + 2));
+  expect_true(rules.col_commands == columns, {what, ": column command after CATTRIP"});
+  reg_read(REG_STATUS, status);
+  expect_true(!status[STATUS_INIT_DONE] && status[STATUS_SHUTDOWN], $sformatf(
+              "%s: STATUS %h, expected SHUTDOWN without INIT_DONE", what, status));
+  reg_read(REG_INT_STATUS, status);
+  expect_true(status[IRQ_CATTRIP] && !status[IRQ_INIT_DONE], $sformatf(
+              "%s: INT_STATUS %h, expected CATTRIP without INIT_DONE", what, status));
+  $display("%s: dram_rst_n %0d, cke %0d, %0d commands before CATTRIP, STATUS %h", what,
+           reset_level, cke_level, commands, status);
+endtask
+
+task test_cattrip_in_init();
+  cattrip_in_init(0, "CATTRIP in the device reset");
+  cattrip_in_init(1, "CATTRIP before phy_ready");
+  cattrip_in_init(2, "CATTRIP in the power-up wait");
+  cattrip_in_init(3, "CATTRIP between MRS commands");
 endtask
