@@ -86,15 +86,15 @@ function int stream_window();
   return (4 * reference_timing().trefi + 1) / 2 + 200;
 endfunction
 
-// full-line writes of sequential lines, per-bank refresh at the normal rate
-task write_stream(bit ecc, string name);
+// full-line writes of sequential lines, at the normal refresh rate
+task write_stream(bit ecc, bit per_bank, string name);
   real utilization;
   bit pattern[$];
   longint unsigned base;
   default_settings();
   ecc_mode = ecc;
   model.unwritten_known = !ecc;
-  refresh_per_bank = 1'b1;
+  refresh_per_bank = per_bank;
   apply_reset(10);
   initialize();
   base = line_address(1'b0, 0, 64, 0);
@@ -112,11 +112,13 @@ task write_stream(bit ecc, string name);
 endtask
 
 task test_write_streaming();
-  write_stream(1'b0, "write_streaming");
+  write_stream(1'b0, 1'b1, "write_streaming_per_bank");
+  write_stream(1'b0, 1'b0, "write_streaming_all_bank");
 endtask
 
 task test_write_streaming_ecc();
-  write_stream(1'b1, "write_streaming_ecc");
+  write_stream(1'b1, 1'b1, "write_streaming_ecc_per_bank");
+  write_stream(1'b1, 1'b0, "write_streaming_ecc_all_bank");
 endtask
 
 // two reads to one write, each burst to its own sequential lines
