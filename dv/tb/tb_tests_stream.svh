@@ -193,7 +193,7 @@ task test_read_rl_range();
     expect_true(closest >= span, $sformatf(
                 "RL 255: PC%0d issued 33 reads in %0d cycles, at most 32 in %0d allowed",
                 pc, closest, span));
-    $display("REPORT read_rate_rl255_pc%0d: %0d reads, 33 reads span at least %0d cycles (limit %0d)",
+    $display("REPORT read_rate_rl255_pc%0d: %0d reads, 33 in no fewer than %0d cycles (limit %0d)",
              pc, issued[pc], closest, span);
   end
   $display("REPORT streaming_rl255: measured %0.3f%%, tag limit %0.3f%%", 100.0 * utilization,
@@ -241,8 +241,8 @@ task lone_read_latency(longint unsigned address, int budget, string what, output
   $display("%s: AR handshake in cycle %0d, first RVALID %0d cycles later, budget %0d", what,
            last_ar_cycle, latency, budget);
   expect_true(vif.r_valid === 1'b1 && latency <= budget, $sformatf(
-              "%s: first RVALID %0d cycles after the AR handshake, budget %0d", what, latency, budget
-              ));
+              "%s: first RVALID %0d cycles after the AR handshake, budget %0d", what, latency,
+              budget));
   wait_idle(4000, what);
 endtask
 
@@ -251,12 +251,13 @@ int worst_debt[NUM_PC];
 task track_debt(ref bit running);
   while (running) begin
     @(posedge vif.clk);
-    for (int pc = 0; pc < NUM_PC; pc++) if (rules.debt[pc] > worst_debt[pc]) worst_debt[pc] = rules.debt[pc];
+    for (int pc = 0; pc < NUM_PC; pc++)
+    if (rules.debt[pc] > worst_debt[pc]) worst_debt[pc] = rules.debt[pc];
   end
 endtask
 
-// lone requests to closed banks, placed at a sweep of phases around the pull-in that follows
-// each debt rise; the bounds hold while the debt of the request's PC stays at or below zero
+// lone requests to closed banks at a sweep of phases around the pull-in after each debt rise,
+// where the bounds need the debt of the request's PC at or below zero
 task lone_requests_around_refresh(bit per_bank, bit ecc);
   int offsets[$];
   int refresh_time;
@@ -320,11 +321,13 @@ task lone_requests_around_refresh(bit per_bank, bit ecc);
       begin
         wait_phase(pc, offsets[k], 2);
         if (ecc)
-          lone_write_latency(make_burst(1'b1, 3, write_address + 5, 0, 2, BURST_INCR), write_budget,
-                             1'b1, $sformatf("partial ECC write (%s), offset %0d", mode, offsets[k]));
+          lone_write_latency(make_burst(1'b1, 3, write_address + 5, 0, 2, BURST_INCR),
+                             write_budget, 1'b1, $sformatf(
+                             "partial ECC write (%s), offset %0d", mode, offsets[k]));
         else
           lone_write_latency(make_burst(1'b1, 1, write_address, 0, 6, BURST_INCR), write_budget,
-                             1'b0, $sformatf("full-line write (%s), offset %0d", mode, offsets[k]));
+                             1'b0, $sformatf(
+                             "full-line write (%s), offset %0d", mode, offsets[k]));
         wait_phase(pc, offsets[k], 2);
         lone_read_latency(read_address, read_budget, $sformatf(
                           "lone read (%s), offset %0d", mode, offsets[k]), latency);
@@ -498,15 +501,18 @@ task test_power_down_abort();
       expect_true(pdx > pde, {what, ": no PDX after the PDE"});
       exited++;
     end else withdrawn++;
-    $display("%s: handshake %0d cycles after the last read, PDE %s", what, handshake - done,
-             (pde >= 0 && pde <= longint'(cycle)) ? $sformatf("in cycle %0d, arrival %0d", pde - done,
-             arrival - done) : "withdrawn or not due");
+    $display("%s: handshake %0d cycles after the last read, arrival %0d, PDE %s", what,
+             handshake - done, arrival - done, (pde >= 0 && pde <= longint'(cycle)) ?
+             $sformatf("in cycle %0d", pde - done) : "withdrawn");
   end
   expect_true(withdrawn > 0 && exited > 0, $sformatf(
               "sweep missed the PDE: %0d requests before it, %0d after it", withdrawn, exited));
+  wait_power(PWR_POWER_DOWN, 4000, "power-down after the sweep");
+  repeat (2) @(posedge vif.clk);
   reg_read(REG_STATUS, status);
+  expect_true(status[5:4] == 2'd1, $sformatf("STATUS.POWER %0d in power-down", status[5:4]));
 
-  // debt rises against a pending PDE; PD_IDLE places the PDE at a chosen distance from a rise
+  // PD_IDLE places a pending PDE at chosen distances from a debt rise
   default_settings();
   pd_enable = 1'b1;
   pd_idle = 64;
@@ -581,6 +587,7 @@ task test_self_refresh_abort();
   longint write_start;
   int delay;
   int close_delay;
+  int bank_close;
   int offsets[$];
   int withdrawn;
   int exited;
@@ -645,10 +652,10 @@ task test_self_refresh_abort();
   apply_reset(10);
   initialize();
   row_events.delete();
-  urgency_limit = (timing.tras > timing.tccd + ((timing.trtp > timing.wl + 2 + timing.twr) ?
-      timing.trtp : timing.wl + 2 + timing.twr) ? timing.tras : timing.tccd + ((timing.trtp >
-      timing.wl + 2 + timing.twr) ? timing.trtp : timing.wl + 2 + timing.twr)) + timing.trp +
-      timing.trfc + timing.tccd + 17;
+  bank_close = timing.tccd + ((timing.trtp > timing.wl + 2 + timing.twr) ? timing.trtp :
+      timing.wl + 2 + timing.twr);
+  if (timing.tras > bank_close) bank_close = timing.tras;
+  urgency_limit = bank_close + timing.trp + timing.trfc + timing.tccd + 17;
   sr_request = 1'b1;
   reg_write(REG_CTRL, ctrl_value(1'b1, 1'b0));
   wait_power(PWR_SELF_REF, 4000, "self-refresh entry");
@@ -688,7 +695,8 @@ task test_self_refresh_abort();
       continue;
     end
     reg_read(REG_STATUS, status);
-    expect_true(status[5:4] == 2'd2, $sformatf("%s: STATUS.POWER %0d after SRE", what, status[5:4]));
+    expect_true(status[5:4] == 2'd2, $sformatf(
+                "%s: STATUS.POWER %0d after SRE", what, status[5:4]));
 
     // the counters are held from the SRE, so a rise after it is not seen
     if (sre <= rise + 1) begin
@@ -706,8 +714,9 @@ task test_self_refresh_abort();
                   2 * (refresh[pc] - rise) + 1, urgency_limit));
     end
     if (prea >= 0 && prea < rise && sre > rise) in_close++;
-    $display("%s: PREA %0d, REF %0d and %0d, SRE %0d cycles from the rise", what, prea - rise,
-             refresh[0] - rise, refresh[1] - rise, sre - rise);
+    $display("%s: PREA %0d, REF %s and %s, SRE %0d cycles from the rise", what, prea - rise,
+             refresh[0] < 0 ? "none" : $sformatf("%0d", refresh[0] - rise),
+             refresh[1] < 0 ? "none" : $sformatf("%0d", refresh[1] - rise), sre - rise);
   end
   expect_true(in_close > 0, "no rise fell between the PREA and the SRE of an entry");
   $display("urgent refresh in the close: %0d of %0d entries", in_close, offsets.size() - 1);
