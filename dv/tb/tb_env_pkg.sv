@@ -17,9 +17,9 @@ package tb_env_pkg;
     `include "tb_env_axi.svh"
     `include "tb_apb.svh"
     `include "tb_tests.svh"
-    `include "tb_tests_stream.svh"
     `include "tb_smoke.svh"
     `include "tb_targets.svh"
+    `include "tb_tests_stream.svh"
   endclass
 
   tb_env env = new();

@@ -1,7 +1,7 @@
 // streams, read latency range, and power and init paths
 
-longint unsigned write_slots = 0;
-bit write_slot_monitor = 1'b0;
+longint unsigned write_data_slots = 0;
+bit phy_watch_running = 1'b0;
 longint unsigned read_issues[NUM_PC][$];
 bit record_reads = 1'b0;
 
@@ -21,7 +21,7 @@ task watch_phy();
   forever begin
     @(negedge vif.clk);
     for (int pc = 0; pc < NUM_PC; pc++)
-    for (int s = 0; s < NUM_SLOTS; s++) if (vif.phy_req.wdata[pc][s].valid === 1'b1) write_slots++;
+    for (int s = 0; s < NUM_SLOTS; s++) if (vif.phy_req.wdata[pc][s].valid === 1'b1) write_data_slots++;
     if (record_rows) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         thb_row_slot_t command;
@@ -45,8 +45,8 @@ task watch_phy();
 endtask
 
 function void start_phy_watch();
-  if (write_slot_monitor) return;
-  write_slot_monitor = 1'b1;
+  if (phy_watch_running) return;
+  phy_watch_running = 1'b1;
   fork
     watch_phy();
   join_none
@@ -63,7 +63,7 @@ task stream_pattern(longint unsigned base, longint unsigned region_lines, bit pa
   step = 0;
   start_cycle = 0;
   start_slots = 0;
-  first_slots = data_slots + write_slots;
+  first_slots = data_slots + write_data_slots;
   while (1) begin
     while (ar_queue.size() + aw_queue.size() < 4 && w_queue.size() < 6) begin
       longint unsigned address;
@@ -74,11 +74,11 @@ task stream_pattern(longint unsigned base, longint unsigned region_lines, bit pa
       step++;
     end
     @(posedge vif.clk);
-    if (start_cycle == 0 && data_slots + write_slots != first_slots) start_cycle = cycle + warmup;
-    if (start_cycle != 0 && cycle == start_cycle) start_slots = data_slots + write_slots;
+    if (start_cycle == 0 && data_slots + write_data_slots != first_slots) start_cycle = cycle + warmup;
+    if (start_cycle != 0 && cycle == start_cycle) start_slots = data_slots + write_data_slots;
     if (start_cycle != 0 && cycle >= start_cycle + cycles) break;
   end
-  utilization = real'(data_slots + write_slots - start_slots) / real'(2 * NUM_PC * cycles);
+  utilization = real'(data_slots + write_data_slots - start_slots) / real'(2 * NUM_PC * cycles);
   wait_idle(60000, "stream");
 endtask
 
