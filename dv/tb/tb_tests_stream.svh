@@ -14,6 +14,7 @@ typedef struct {
 row_event_t row_events[$];
 bit record_rows = 1'b0;
 longint unsigned rise_cycles[$];
+int window_refreshes[NUM_PC];
 int rise_total = 0;
 
 // write data slots and read commands seen at the PHY
@@ -21,7 +22,8 @@ task watch_phy();
   forever begin
     @(negedge vif.clk);
     for (int pc = 0; pc < NUM_PC; pc++)
-    for (int s = 0; s < NUM_SLOTS; s++) if (vif.phy_req.wdata[pc][s].valid === 1'b1) write_data_slots++;
+    for (int s = 0; s < NUM_SLOTS; s++)
+    if (vif.phy_req.wdata[pc][s].valid === 1'b1) write_data_slots++;
     if (record_rows) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         thb_row_slot_t command;
@@ -74,10 +76,15 @@ task stream_pattern(longint unsigned base, longint unsigned region_lines, bit pa
       step++;
     end
     @(posedge vif.clk);
-    if (start_cycle == 0 && data_slots + write_data_slots != first_slots) start_cycle = cycle + warmup;
-    if (start_cycle != 0 && cycle == start_cycle) start_slots = data_slots + write_data_slots;
+    if (start_cycle == 0 && data_slots + write_data_slots != first_slots)
+      start_cycle = cycle + warmup;
+    if (start_cycle != 0 && cycle == start_cycle) begin
+      start_slots = data_slots + write_data_slots;
+      foreach (window_refreshes[pc]) window_refreshes[pc] = -rules.refresh_commands[pc];
+    end
     if (start_cycle != 0 && cycle >= start_cycle + cycles) break;
   end
+  foreach (window_refreshes[pc]) window_refreshes[pc] += rules.refresh_commands[pc];
   utilization = real'(data_slots + write_data_slots - start_slots) / real'(2 * NUM_PC * cycles);
   wait_idle(60000, "stream");
 endtask
@@ -87,7 +94,7 @@ function int stream_window();
 endfunction
 
 // full-line writes of sequential lines, at the normal refresh rate
-task write_stream(bit ecc, bit per_bank, string name);
+task write_stream(bit ecc, bit per_bank, string name, int warmup = 200);
   real utilization;
   bit pattern[$];
   longint unsigned base;
@@ -99,8 +106,9 @@ task write_stream(bit ecc, bit per_bank, string name);
   initialize();
   base = line_address(1'b0, 0, 64, 0);
   pattern = '{1'b0};
-  stream_pattern(base, 1 << 20, pattern, stream_window(), 200, utilization);
-  $display("REPORT %s: measured %0.3f%%", name, 100.0 * utilization);
+  stream_pattern(base, 1 << 20, pattern, stream_window(), warmup, utilization);
+  $display("REPORT %s: measured %0.3f%%, %0d and %0d refreshes in the window", name,
+           100.0 * utilization, window_refreshes[0], window_refreshes[1]);
   expect_true(rules.refresh_commands[0] > 0 && rules.refresh_commands[1] > 0,
               "no refresh during the write stream");
   expect_true(model.writes_done > 100, $sformatf("only %0d writes completed", model.writes_done));
@@ -111,9 +119,13 @@ task write_stream(bit ecc, bit per_bank, string name);
   check_device_image();
 endtask
 
+// After init the pulled-in refreshes cover 4 tREFI, so an all-bank window right after the first
+// data holds no REF. The last figure starts once the debt can have reached its limit.
 task test_write_streaming();
   write_stream(1'b0, 1'b1, "write_streaming_per_bank");
   write_stream(1'b0, 1'b0, "write_streaming_all_bank");
+  write_stream(1'b0, 1'b0, "write_streaming_all_bank_late",
+               (refresh_pull_in + refresh_postpone + 1) * timing.trefi / 2);
 endtask
 
 task test_write_streaming_ecc();
@@ -133,7 +145,8 @@ task test_mixed_stream();
   base = line_address(1'b0, 0, 64, 0);
   pattern = '{1'b1, 1'b1, 1'b0};
   stream_pattern(base, 1 << 20, pattern, stream_window(), 200, utilization);
-  $display("REPORT mixed_stream: measured %0.3f%%", 100.0 * utilization);
+  $display("REPORT mixed_stream: measured %0.3f%%, %0d and %0d refreshes in the window",
+           100.0 * utilization, window_refreshes[0], window_refreshes[1]);
   expect_true(rules.refresh_commands[0] > 0 && rules.refresh_commands[1] > 0,
               "no refresh during the mixed stream");
   expect_true(model.writes_done > 50 && model.reads_done > 100, $sformatf(
@@ -167,6 +180,8 @@ task test_read_rl_range();
   prefill_lines(base, 512);
   stream_pattern(base, 512, pattern, stream_window(), 200, utilization);
   report_target("streaming_rl57", 100.0 * utilization, 90.0, 1'b1, "%");
+  expect_true(window_refreshes[0] > 0 && window_refreshes[1] > 0,
+              "RL 57: no refresh in the streaming window");
 
   // largest RL of the register: at most 32 reads in any floor((RL + 3) / 2) + 2 cycles
   default_settings();
