@@ -17,7 +17,7 @@ longint unsigned rise_cycles[$];
 int window_refreshes[NUM_PC];
 int rise_total = 0;
 
-// write data slots and read commands seen at the PHY
+// write data slots, row commands, debt rises and reads seen at the PHY
 task watch_phy();
   forever begin
     @(negedge vif.clk);
@@ -110,7 +110,9 @@ task write_stream(bit ecc, bit per_bank, string name, int warmup = 200);
   $display("REPORT %s: measured %0.3f%%, %0d and %0d refreshes in the window", name,
            100.0 * utilization, window_refreshes[0], window_refreshes[1]);
   expect_true(rules.refresh_commands[0] > 0 && rules.refresh_commands[1] > 0,
-              "no refresh during the write stream");
+              "no refresh in the run");
+  if (per_bank)
+    expect_true(window_refreshes[0] > 0 && window_refreshes[1] > 0, "no REFSB in the window");
   expect_true(model.writes_done > 100, $sformatf("only %0d writes completed", model.writes_done));
 
   // read back the first lines through the decoder, then compare the device
