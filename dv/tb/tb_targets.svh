@@ -254,6 +254,7 @@ task run_test(string name);
     "test_lone_write_latency": test_lone_write_latency();
     "test_write_streaming": test_write_streaming();
     "test_write_streaming_ecc": test_write_streaming_ecc();
+    "test_write_wl_range": test_write_wl_range();
     "test_mixed_stream": test_mixed_stream();
     "test_read_rl_range": test_read_rl_range();
     "test_power_down_abort": test_power_down_abort();

@@ -135,6 +135,46 @@ task test_write_streaming_ecc();
   write_stream(1'b1, 1'b0, "write_streaming_ecc_all_bank");
 endtask
 
+// writes at a chosen WL with refresh off, the other timings at their reference values
+task write_stream_at(int wl, bit ecc, int cycles, output real utilization);
+  bit pattern[$];
+  longint unsigned base;
+  default_settings();
+  timing.wl = wl;
+  refresh_enable = 1'b0;
+  ecc_mode = ecc;
+  model.unwritten_known = !ecc;
+  apply_reset(10);
+  initialize();
+  base = line_address(1'b0, 0, 64, 0);
+  pattern = '{1'b0};
+  stream_pattern(base, 1 << 20, pattern, cycles, 1200, utilization);
+  send_read(make_burst(1'b0, 1, base, 63, 6, BURST_INCR));
+  wait_idle(20000, "read back");
+  check_device_image();
+endtask
+
+task test_write_wl_range();
+  real utilization;
+  int cycles;
+  cycles = 2000;
+
+  // A WR every cycle on each PC up to WL 12, so every wdata slot but the window's edges is used.
+  // The window opens after the stream has come back to bank 0 once, because the first page miss
+  // there meets a nearly empty write data buffer and leaves one gap of a few cycles.
+  for (int ecc = 0; ecc < 2; ecc++) begin
+    write_stream_at(12, 1'(ecc), cycles, utilization);
+    $display("REPORT write_rate_wl12%s: measured %0.3f%%", ecc ? "_ecc" : "", 100.0 * utilization);
+    expect_true(utilization >= real'(cycles - 2) / real'(cycles), $sformatf(
+                "WL 12%s: wdata slots used %0.3f%%, a WR every cycle on each PC gives 100%%",
+                ecc ? " with ECC" : "", 100.0 * utilization));
+  end
+
+  // a larger WL may be slower and stays correct
+  write_stream_at(20, 1'b0, cycles, utilization);
+  $display("REPORT write_rate_wl20: measured %0.3f%%", 100.0 * utilization);
+endtask
+
 // two reads to one write, each burst to its own sequential lines
 task test_mixed_stream();
   real utilization;
