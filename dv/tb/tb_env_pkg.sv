@@ -22,6 +22,7 @@ package tb_env_pkg;
     `include "tb_tests_sched.svh"
     `include "tb_smoke.svh"
     `include "tb_targets.svh"
+    `include "tb_tests_stream.svh"
   endclass
 
   tb_env env = new();
