@@ -515,7 +515,10 @@ consecutive idle cycles. It also enters as soon as it is idle while
 SRE it closes every bank (PREA to both pseudo-channels) and issues refreshes
 until neither debt is positive. A refresh that becomes urgent during the close
 abandons the entry, and a PREA that has not issued is withdrawn. The entry is
-tried again once the channel is idle. It leaves self-refresh (SRX) when a request
+tried again once the channel is idle. An SRE that has not issued when a debt
+becomes positive is withdrawn, and the refreshes are issued before it is
+offered again. An SRE carried in the cycle in which a debt rises stands,
+because the device refreshes itself and both debts restart at zero on SRX. It leaves self-refresh (SRX) when a request
 arrives, or when ``SR_REQ`` is cleared if ``SR_REQ`` caused the entry. While in
 self-refresh the counters are held, and on SRX both debts and both counters
 restart at zero. If power-down is active when self-refresh is due, the channel
@@ -545,6 +548,8 @@ them. If it is in self-refresh with nothing pending, it stays there and sets
 ``SHUT_DONE`` without issuing a command. If it is in power-down with nothing
 pending, it exits, closes the banks and stops. If ``cattrip`` rises before
 init is done, the init sequence stops where it is and ``INIT_DONE`` stays 0.
+An init command is carried on ``phy_req`` at the latest in the cycle after the
+first cycle with ``cattrip`` high, and none follows.
 
 Initialization
 --------------

@@ -146,7 +146,7 @@ module thb_init_seq
     init_row = '0;
     init_row.cmd = ROW_NOP;
     if (state == IS_PREA0 || state == IS_PREA1) begin
-      init_row.valid = 1'b1;
+      init_row.valid = !stop;
       init_row.cmd = ROW_PREA;
       init_row.pc = state == IS_PREA1;
     end
@@ -156,7 +156,7 @@ module thb_init_seq
     init_col = '0;
     init_col.cmd = COL_NOP;
     if (state == IS_MRS) begin
-      init_col.valid = 1'b1;
+      init_col.valid = !stop;
       init_col.cmd   = COL_MRS;
       init_col.bank  = MAX_BANK_WIDTH'(mr_index);
       init_col.mr_op = mr_value[mr_index];
@@ -175,10 +175,10 @@ module thb_init_seq
   end
 
   row_offer_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) row_waiting |-> $stable(init_row));
+  assert property (@(posedge clk) disable iff (!rst_n) row_waiting && !stop |-> $stable(init_row));
 
   col_offer_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) col_waiting |-> $stable(init_col));
+  assert property (@(posedge clk) disable iff (!rst_n) col_waiting && !stop |-> $stable(init_col));
 
   one_bus_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) !(init_row.valid && init_col.valid));

@@ -64,6 +64,7 @@ module thb_refresh_power
   logic                       sr_abort;
   logic                       sr_leave;
   logic                       close_abort;
+  logic                       sre_withdraw;
 
   // idle time
   always_ff @(posedge clk or negedge rst_n) begin
@@ -95,6 +96,7 @@ module thb_refresh_power
   assign sr_abort = shutdown || !all_idle || (by_request && !cfg.sr_request);
   assign sr_leave = !all_idle || (!shutdown && by_request && !cfg.sr_request);
   assign close_abort = (to_self_ref && sr_abort) || any_urgent;
+  assign sre_withdraw = any_due || any_due_next;
 
   // power state machine
   // An entry is abandoned while a refresh is urgent and tried again later. A PDE or PREA that
@@ -168,9 +170,12 @@ module thb_refresh_power
           state_next = PW_SRE;
         end
       end
+      // A debt that rises while the SRE waits sends the entry back to refresh first.
       PW_SRE: begin
         if (issued) begin
           state_next = PW_SELF_REF;
+        end else if (sre_withdraw) begin
+          state_next = PW_FLUSH;
         end else if (sr_abort && !locked) begin
           state_next = PW_ACTIVE;
         end
@@ -285,7 +290,10 @@ module thb_refresh_power
         req_cmd   = ROW_PREA;
         req_pc    = 1'b1;
       end
-      PW_SRE:  req_cmd = ROW_SRE;
+      PW_SRE: begin
+        req_valid = !sre_withdraw;
+        req_cmd   = ROW_SRE;
+      end
       PW_SRX:  req_cmd = ROW_SRX;
       default: req_valid = 1'b0;
     endcase
