@@ -1,61 +1,57 @@
 #!/usr/bin/env bash
-# Runs the default tasks of every formal/*/*.sby job and fails on anything but a pass.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/formal}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
+parallel=${FORMAL_JOBS:-$(nproc)}
 
-shopt -s nullglob
-jobs=("$root"/formal/*/*.sby)
-if [ ${#jobs[@]} -eq 0 ]; then
-  echo "FAIL no formal jobs found"
-  exit 1
-fi
-
-failed=0
-for job in "${jobs[@]}"; do
+run_task() {
+  local job=$1 task=$2 dir name label config mode depth limit start status
   dir=$(dirname "$job")
-  file=$(basename "$job")
-  name=${file%.sby}
+  name=$(basename "$job" .sby)
+  label=${name}_$task
+  config=$(cd "$dir" && sby --dumpcfg "$name.sby" "$task" 2> /dev/null)
+  mode=$(awk '$1 == "mode" { print $2; exit }' <<< "$config")
+  depth=$(awk '$1 == "depth" { print $2; exit }' <<< "$config")
+  limit=$(awk '$1 == "timeout" { print $2; exit }' <<< "$config")
 
-  if ! tasks=$(cd "$dir" && sby --dumpdefaults "$file" 2> /dev/null); then
-    echo "FAIL $name: the task list cannot be read"
-    failed=1
-    continue
-  fi
-  if [ -z "$tasks" ]; then
-    tasks="-"
-  fi
+  # the outer limit only catches a hung tool, the task's own timeout is the one that counts
+  start=$(date +%s)
+  (cd "$dir" && timeout $((${limit:-600} + 120)) sby -f -d "$out/$label" "$name.sby" "$task") \
+    > "$out/$label.log" 2>&1
+  status=$(awk 'NR == 1 { print $1 }' "$out/$label/status" 2> /dev/null)
+  echo "${status:-ERROR} $label mode ${mode:-?} depth ${depth:-default} $(($(date +%s) - start)) s" \
+    > "$out/$label.result"
+}
+export -f run_task
+export out
 
+# longest time limit first, so that the slow tasks start at once
+rm -f "$out"/*.result
+list=$out/tasks
+: > "$list"
+for job in "$root"/formal/*/*.sby; do
+  dir=$(dirname "$job")
+  tasks=$(cd "$dir" && sby --dumpdefaults "$(basename "$job")")
+  [ -n "$tasks" ] || { echo "FAIL $job: no default task"; exit 1; }
   for task in $tasks; do
-    if [ "$task" = "-" ]; then
-      label=$name
-      task_arg=()
-    else
-      label=${name}_$task
-      task_arg=("$task")
-    fi
-    work=$out/$label
-
-    config=$(cd "$dir" && sby --dumpcfg "$file" "${task_arg[@]}" 2> /dev/null)
-    mode=$(awk '$1 == "mode" { print $2; exit }' <<< "$config")
-    depth=$(awk '$1 == "depth" { print $2; exit }' <<< "$config")
-    mode=${mode:-unknown}
-    depth=${depth:-default}
-
-    (cd "$dir" && sby -f -d "$work" "$file" "${task_arg[@]}") > "$work.log" 2>&1
-    status=$(awk 'NR == 1 { print $1 }' "$work/status" 2> /dev/null)
-    status=${status:-ERROR}
-
-    if [ "$status" = "PASS" ]; then
-      echo "PASS $label mode $mode depth $depth"
-    else
-      echo "FAIL $label mode $mode depth $depth ($status, see $work.log)"
-      failed=1
-    fi
+    limit=$(cd "$dir" && sby --dumpcfg "$(basename "$job")" "$task" | awk '$1 == "timeout" { print $2 }')
+    echo "${limit:-0} $job $task" >> "$list"
   done
 done
+sort -rn "$list" | cut -d ' ' -f 2- | xargs -P "$parallel" -L 1 bash -c 'run_task "$@"' _
 
+failed=0
+while read -r job task; do
+  label=$(basename "$job" .sby)_$task
+  read -r status rest < "$out/$label.result" 2> /dev/null || { status=ERROR; rest=$label; }
+  if [ "$status" = PASS ]; then
+    echo "PASS $rest"
+  else
+    echo "FAIL $rest ($status, see $out/$label.log)"
+    failed=1
+  fi
+done < <(cut -d ' ' -f 2- "$list")
 exit $failed
