@@ -1,6 +1,8 @@
 --timescale 1ps/1ps
 -f rtl/thb.f
 -f rtl/models.f
+dv/sva/thb_timing_monitor.sv
+dv/sva/thb_props.sv
 +incdir+dv/tb
 dv/tb/tb_pkg.sv
 dv/tb/tb_rules_pkg.sv
