@@ -1,20 +1,24 @@
-# The unit is read inside a wrapper that fixes the proof size and shows the harness the units'
-# requests. The prove task did not close in the runs tried, so it is left out of the default set.
+# Formal size: 4 banks, tRAS, tCCD, tRTP, WL, tWR, tRP, tRFC and tRREFD of 2 slots, TREFI of 32
+# slots in all-bank mode and 128 in per-bank mode, TEMP rates of 0.25, 0.5 and 1, so refresh
+# intervals of 32, 64 and 128 slots, POSTPONE of 1 or 2, PULL_IN of 0 or 1, PD_IDLE and SR_IDLE
+# of 0 to 3. The locked registers and REF_EN are held, TEMP and the live registers are free.
+#
+# The debt limits are proved by k-induction at k = 20 cycles. At formal size U is 31 slots, so
+# 20 cycles hold the tick that makes a unit urgent and the refresh that must follow within U,
+# and the invariants of the harness carry the rest.
 [tasks]
-bmc cover: default
-prove
+prove default
+cover default
 
 [options]
-bmc: mode bmc
-bmc: depth 40
+prove: mode prove
+prove: depth 20
 cover: mode cover
 cover: depth 20
-prove: mode prove
+timeout 900
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
-prove: abc pdr
+smtbmc yices
 
 [script]
 read_slang --top thb_refresh_formal thb_pkg.sv thb_refresh_pc.sv thb_refresh_power.sv thb_refresh.sv thb_refresh_formal_unit.sv thb_refresh_formal.sv

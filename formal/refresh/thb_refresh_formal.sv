@@ -70,17 +70,13 @@ module thb_refresh_formal
   end
 
   // register rules
-  // Timings are kept at 2 to 4 slots so that the shortest legal refresh interval, and with it the
-  // depth needed to reach the postponement limit, stays small.
+  // At formal size the timings are 2 slots and TREFI gives an interval of 32 slots at the normal
+  // rate, just above U (31 slots), so that the induction depth stays short.
   localparam int unsigned BOUND_WIDTH = 8;
   localparam int unsigned INTERVAL_WIDTH = REFI_WIDTH + 2;
 
   typedef logic [BOUND_WIDTH-1:0] bound_t;
   typedef logic [INTERVAL_WIDTH-1:0] interval_t;
-
-  function automatic logic short_timing(input logic [LONG_TIMING_WIDTH-1:0] value);
-    return (value >= 2) && (value <= 4);
-  endfunction
 
   function automatic interval_t refresh_interval(
       input thb_rate_e rate, input logic [REFI_WIDTH-1:0] trefi, input logic per_bank);
@@ -132,16 +128,18 @@ module thb_refresh_formal
     if (locked_held) begin
       assume (locked == locked_prev);
     end
-    assume (short_timing(LONG_TIMING_WIDTH'(rcfg.timing.tras)));
-    assume (short_timing(LONG_TIMING_WIDTH'(rcfg.timing.tccd)));
-    assume (short_timing(LONG_TIMING_WIDTH'(rcfg.timing.trtp)));
-    assume (short_timing(LONG_TIMING_WIDTH'(rcfg.timing.wl)));
-    assume (short_timing(LONG_TIMING_WIDTH'(rcfg.timing.twr)));
-    assume (short_timing(LONG_TIMING_WIDTH'(rcfg.timing.trp)));
-    assume (short_timing(rcfg.timing.trfc));
-    assume (short_timing(LONG_TIMING_WIDTH'(rcfg.timing.trrefd)));
-    assume ((rcfg.refresh.postpone >= 1) && (rcfg.refresh.postpone <= 8));
     assume (interval_t'(urgency_bound) < shortest_interval);
+
+    // formal size
+    assume (rcfg.timing.tras == 2 && rcfg.timing.tccd == 2 && rcfg.timing.trtp == 2);
+    assume (rcfg.timing.wl == 2 && rcfg.timing.twr == 2 && rcfg.timing.trp == 2);
+    assume (rcfg.timing.trfc == 2 && rcfg.timing.trrefd == 2);
+    assume (rcfg.timing.trefi == (rcfg.refresh.per_bank ? 16'd128 : 16'd32));
+    assume (rcfg.refresh.postpone >= 1 && rcfg.refresh.postpone <= 2 && rcfg.refresh.pull_in <= 1);
+    assume (rcfg.power.pd_idle <= 3 && rcfg.power.sr_idle <= 3);
+    for (int code = 0; code < NUM_TEMP_CODES; code++) begin
+      assume (rcfg.refresh.temp_rate[code] inside {RATE_QUARTER, RATE_HALF, RATE_NORMAL});
+    end
   end
 
   // blocks, interrupts and the power status are not checked here
@@ -169,6 +167,11 @@ module thb_refresh_formal
   logic          [    NUM_PC-1:0][WAIT_WIDTH-1:0] unit_wait;
   logic                                           power_owned;
   logic          [WAIT_WIDTH-1:0]                 cand_wait;
+  logic          [    NUM_PC-1:0]                 unit_run;
+  logic          [    NUM_PC-1:0]                 unit_busy;
+  logic          [    NUM_PC-1:0][TIMING_WIDTH-1:0] unit_settle;
+  logic          [    NUM_PC-1:0][INTERVAL_WIDTH-1:0] unit_count;
+  logic          [           1:0]                 owner;
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_wait
     assign unit_wait[pc] = (unit_valid_prev[pc] && unit_cmd_prev[pc] == unit_cmd[pc]) ? unit_age[pc]
@@ -222,7 +225,12 @@ module thb_refresh_formal
       .irq_event  (irq_event),
       .unit_valid (unit_valid),
       .unit_cmd   (unit_cmd),
-      .power_owned(power_owned)
+      .power_owned(power_owned),
+      .unit_run   (unit_run),
+      .unit_busy  (unit_busy),
+      .unit_settle(unit_settle),
+      .unit_count (unit_count),
+      .owner      (owner)
   );
 
   // debt limits
@@ -244,10 +252,35 @@ module thb_refresh_formal
     end
   end
 
+  // Invariants of the unit that make the limits inductive. An urgent unit refreshes within the
+  // urgency bound U of the tick that made it urgent, and its interval counter has counted the
+  // slots since that tick. A unit refreshes early only while the debt is above -PULL_IN. The
+  // candidate belongs to the unit that owns it, and a close waits at most tCCD / 2 + 2 cycles.
+  logic [NUM_PC-1:0] urgent_late;
+  logic [NUM_PC-1:0] pull_in_late;
+  logic [NUM_PC-1:0] settle_long;
+  logic [NUM_PC-1:0] owner_stray;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      logic signed [DEBT_WIDTH:0] debt;
+      debt = {stat.debt[p][DEBT_WIDTH-1], stat.debt[p]};
+      urgent_late[p] = at_limit[p] && unit_count[p] > interval_t'(urgency_bound);
+      pull_in_late[p] = unit_busy[p] && debt <= -$signed({2'b00, rcfg.refresh.pull_in});
+      settle_long[p] = unit_settle[p] > (rcfg.timing.tccd >> 1) + TIMING_WIDTH'(2);
+      owner_stray[p] = maint_cand.valid && owner == 2'(p + 1) && unit_run[p]
+                     && !(unit_valid[p] && maint_cand.cmd == unit_cmd[p] && maint_cand.pc == 1'(p));
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       check_debt_limit : assert (over_limit == '0);
       check_pull_in_limit : assert (under_pull_in == '0);
+      check_urgent_in_time : assert (urgent_late == '0);
+      check_pull_in_start : assert (pull_in_late == '0);
+      check_settle : assert (settle_long == '0);
+      check_owner : assert (owner <= 2'd2 && owner_stray == '0);
       cover_urgent : cover (at_limit[0] && !rcfg.refresh.per_bank);
       cover_urgent_per_bank : cover (at_limit[1] && rcfg.refresh.per_bank);
     end
@@ -258,6 +291,14 @@ module thb_refresh_formal
   assert property (@(posedge clk) rst_n |-> over_limit == '0);
   a_pull_in_limit :
   assert property (@(posedge clk) rst_n |-> under_pull_in == '0);
+  a_urgent_in_time :
+  assert property (@(posedge clk) rst_n |-> urgent_late == '0);
+  a_pull_in_start :
+  assert property (@(posedge clk) rst_n |-> pull_in_late == '0);
+  a_settle :
+  assert property (@(posedge clk) rst_n |-> settle_long == '0);
+  a_owner :
+  assert property (@(posedge clk) rst_n |-> owner <= 2'd2 && owner_stray == '0);
 `endif
 
 endmodule

@@ -18,7 +18,12 @@ module thb_refresh_formal_unit
     output thb_irq_t                            irq_event,
     output logic          [    NUM_PC-1:0]      unit_valid,
     output thb_row_cmd_e  [    NUM_PC-1:0]      unit_cmd,
-    output logic                                power_owned
+    output logic                                power_owned,
+    output logic          [    NUM_PC-1:0]      unit_run,
+    output logic          [    NUM_PC-1:0]      unit_busy,
+    output logic          [    NUM_PC-1:0][TIMING_WIDTH-1:0] unit_settle,
+    output logic          [    NUM_PC-1:0][REFI_WIDTH+1:0] unit_count,
+    output logic          [             1:0]    owner
 );
 
   localparam thb_cfg_t CFG = '{NUM_BANKS: 4, QUEUE_DEPTH: 8, ROW_WIDTH: 14, AXI_ID_WIDTH: 8};
@@ -43,12 +48,17 @@ module thb_refresh_formal_unit
       .irq_event  (irq_event)
   );
 
-  // requests of the units, for the harness grant timers
+  // requests of the units, for the harness grant timers, and their state, for the invariants
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_unit
-    assign unit_valid[pc] = u_refresh.g_pc[pc].u_pc.req_valid;
-    assign unit_cmd[pc]   = u_refresh.g_pc[pc].u_pc.req_cmd;
+    assign unit_valid[pc]  = u_refresh.g_pc[pc].u_pc.req_valid;
+    assign unit_cmd[pc]    = u_refresh.g_pc[pc].u_pc.req_cmd;
+    assign unit_run[pc]    = u_refresh.g_pc[pc].u_pc.run;
+    assign unit_busy[pc]   = u_refresh.g_pc[pc].u_pc.busy;
+    assign unit_settle[pc] = u_refresh.g_pc[pc].u_pc.settle;
+    assign unit_count[pc]  = u_refresh.g_pc[pc].u_pc.count;
   end
 
-  assign power_owned = u_refresh.owner == '0;
+  assign owner       = u_refresh.owner;
+  assign power_owned = owner == '0;
 
 endmodule
