@@ -155,6 +155,19 @@ normal access and is answered with OKAY, never EXOKAY, so the master sees the
 exclusive fail. No request that gets DECERR or the unserved SLVERR reaches the
 DRAM, and their W beats are accepted and dropped.
 
+The front end adds a bounded delay to that of the schedulers. Suppose each
+scheduler takes a line request at the latest in the cycle after it is offered,
+every read line arrives within D cycles of the cycle in which its request was
+taken, and RREADY and BREADY are never low in two consecutive cycles while
+RVALID or BVALID is high. The last R beat of a read burst is then handed over
+within 6 + D + 4n cycles of its AR handshake, and the B of a write burst within
+6 + 4n cycles of its last W handshake. Here n is the number of beats of the
+burst plus the beats still owed to older bursts of the same direction when
+the count starts. Each of these beats costs at most one line request and one
+R beat or B, each of which can wait one cycle, which gives the factor 4. The
+constant 6 covers the address register, the ROB or WDB allocation, the R or B
+register and three cycles of pipelining.
+
 Ordering
 ~~~~~~~~
 

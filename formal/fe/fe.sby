@@ -1,3 +1,16 @@
+# Formal size: 4 banks, 8-entry queues, IDs of 2 bits, at most three read and three write bursts
+# of one or two beats in a run, a back end that returns each line 3 cycles after taking it.
+#
+# bmc checks that every burst is answered at most once, to its own ID and in its own order. Its
+# depth of 12 cycles holds a two-beat read from the AR handshake to its last R beat: the address
+# register, the split of two lines, the 3-cycle back end, the R register and two beats.
+#
+# bound checks the response time of the interface specification with the back end at D = 3, so
+# 6 + 3 + 4n cycles for a read and 6 + 4n for a write. Its depth of 20 cycles reaches the limit of
+# a lone burst of one beat (13 cycles for a read, 10 for a write) and of a lone two-beat read (17),
+# not the limits of three bursts in flight (up to 33). The steps before 12 cannot reach a limit and
+# are skipped. It is not a default task, because its step 13 alone takes longer than the time
+# limit.
 [tasks]
 bmc default
 bound
@@ -8,12 +21,13 @@ prove
 bmc: mode bmc
 bmc: depth 12
 bound: mode bmc
-bound: depth 16
-bound: skip 13
+bound: depth 20
+bound: skip 12
 cover: mode cover
 cover: depth 14
 prove: mode prove
 prove: depth 8
+timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -6,8 +6,7 @@ module thb_axi_fe_formal
     localparam int unsigned BURST_WIDTH = 2,
     localparam int unsigned AGE_WIDTH = 6,
     localparam int unsigned RETURN_DELAY = 3,
-    localparam int unsigned R_BOUND = 10,
-    localparam int unsigned B_BOUND = 8
+    localparam int unsigned PORT_DELAY = 6
 ) (
     input  logic                                                clk,
     input  thb_axi_req_t                                        axi_req,
@@ -125,6 +124,7 @@ module thb_axi_fe_formal
   logic [ MAX_BURSTS-1:0]                ar_len;
   logic [ MAX_BURSTS-1:0][          1:0] ar_beats;
   logic [ MAX_BURSTS-1:0][AGE_WIDTH-1:0] ar_age;
+  logic [ MAX_BURSTS-1:0][AGE_WIDTH-1:0] ar_limit;
 
   // write bursts in AW order
   logic [BURST_WIDTH-1:0]                aw_count;
@@ -132,6 +132,7 @@ module thb_axi_fe_formal
   logic [ MAX_BURSTS-1:0]                aw_len;
   logic [ MAX_BURSTS-1:0]                aw_b;
   logic [ MAX_BURSTS-1:0][AGE_WIDTH-1:0] aw_age;
+  logic [ MAX_BURSTS-1:0][AGE_WIDTH-1:0] aw_limit;
   logic [BURST_WIDTH-1:0]                w_burst;
   logic                                  w_beat;
 
@@ -165,6 +166,39 @@ module thb_axi_fe_formal
         b_found = 1'b1;
         b_burst = BURST_WIDTH'(k);
       end
+    end
+  end
+
+  // response limits, 6 + D + 4n for a read and 6 + 4n for a write, n being the beats of the burst
+  // and of older bursts of its direction still open when its count starts
+  logic [AGE_WIDTH-1:0] ar_limit_new;
+  logic [AGE_WIDTH-1:0] aw_limit_new;
+
+  always_comb begin
+    logic [AGE_WIDTH-1:0] beats;
+    beats = AGE_WIDTH'(axi_req.ar.len[0]) + 1'b1;
+    for (int k = 0; k < MAX_BURSTS; k++) begin
+      if (BURST_WIDTH'(k) < ar_count && ar_beats[k] <= {1'b0, ar_len[k]}) begin
+        beats = beats + AGE_WIDTH'(ar_len[k]) + 1'b1 - AGE_WIDTH'(ar_beats[k]);
+      end
+    end
+    ar_limit_new = AGE_WIDTH'(PORT_DELAY + RETURN_DELAY) + (beats << 2);
+    beats = '0;
+    for (int k = 0; k < MAX_BURSTS; k++) begin
+      if (BURST_WIDTH'(k) <= w_burst && !aw_b[k]) begin
+        beats = beats + AGE_WIDTH'(aw_len[k]) + 1'b1;
+      end
+    end
+    aw_limit_new = AGE_WIDTH'(PORT_DELAY) + (beats << 2);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_limit <= '0;
+      aw_limit <= '0;
+    end else begin
+      if (ar_fire) ar_limit[ar_count] <= ar_limit_new;
+      if (w_fire && axi_req.w.last) aw_limit[w_burst] <= aw_limit_new;
     end
   end
 
@@ -370,10 +404,10 @@ module thb_axi_fe_formal
 
       if (fair) begin
         for (int k = 0; k < MAX_BURSTS; k++) begin
-          if (BURST_WIDTH'(k) < ar_count && ar_age[k] >= AGE_WIDTH'(R_BOUND)) begin
+          if (BURST_WIDTH'(k) < ar_count && ar_age[k] >= ar_limit[k]) begin
             asserts[7] = asserts[7] && ar_beats[k] > {1'b0, ar_len[k]};
           end
-          if (BURST_WIDTH'(k) < w_burst && aw_age[k] >= AGE_WIDTH'(B_BOUND)) begin
+          if (BURST_WIDTH'(k) < w_burst && aw_age[k] >= aw_limit[k]) begin
             asserts[8] = asserts[8] && aw_b[k];
           end
         end
