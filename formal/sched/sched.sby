@@ -1,9 +1,15 @@
+# Formal size: pseudo-channel 0 with 4 banks and 8-entry queues, eight ROB and WDB slots, two rows
+# and two line columns. Issue, blocks and the WDB level are free inputs, so no timing window of the
+# device bounds the trace. The depth of 9 cycles holds two requests to one line through the
+# insertion, ready, pick and candidate stages, the two column commands of the first and the wake-up
+# of the second, which is the shortest trace that can break line order.
 [tasks]
 bmc default
 cover default
 prove
 
 [options]
+timeout 900
 bmc: mode bmc
 bmc: depth 9
 cover: mode cover
