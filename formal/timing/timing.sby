@@ -1,23 +1,30 @@
-# The bounded run is the check. The prove task runs property-directed reachability, which did not
-# close in the runs tried, so it is left out of the default set.
+# Formal size: 4 banks, two row and two column candidates of free commands, RL, WL, tRCD, tRP, tRAS,
+# tRC, tRRD, tCCD, tWTR, tRTW, tWR, tRTP, tRREFD, tXP, tCKE and tMRD of 2 to 4 slots, tFAW, tRFC,
+# tRFCSB and tXS of 2 to 8 slots, all held from an arbitrary value.
+#
+# The timing table is proved by k-induction at k = 10 cycles. The longest rule at formal size is
+# a WRA, its auto-precharge and tRP, WL + 2 + tWR + tRP = 14 slots or 7 cycles, and the engine
+# registers the delays it derives from the registers in two stages. Ten cycles hold both and the
+# cycle of the check, and also two tFAW windows of 8 slots.
 [tasks]
-bmc cover: default
-prove
+prove default
+cover default
 
 [options]
-bmc: mode bmc
-bmc: depth 6
+prove: mode prove
+prove: depth 10
 cover: mode cover
 cover: depth 10
-prove: mode prove
+timeout 900
 
+# The base case runs faster in bitwuzla and the induction step in yices.
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
-prove: abc pdr
+prove: smtbmc --basecase bitwuzla
+prove: smtbmc --induction yices
+cover: smtbmc bitwuzla
 
 [script]
-read_slang --top thb_timing_formal thb_pkg.sv thb_timing_counter.sv thb_timing_faw.sv thb_timing_pairs.sv thb_timing_bank.sv thb_timing_pc.sv thb_timing.sv thb_timing_formal.sv
+read_slang -D FORMAL -D SYNTHESIS --top thb_timing_formal thb_pkg.sv thb_timing_counter.sv thb_timing_faw.sv thb_timing_pairs.sv thb_timing_bank.sv thb_timing_pc.sv thb_timing.sv thb_timing_monitor.sv thb_timing_formal.sv
 prep -top thb_timing_formal
 
 [files]
@@ -28,4 +35,5 @@ prep -top thb_timing_formal
 ../../rtl/thb_timing_bank.sv
 ../../rtl/thb_timing_pc.sv
 ../../rtl/thb_timing.sv
+../../dv/sva/thb_timing_monitor.sv
 thb_timing_formal.sv
