@@ -27,7 +27,7 @@ cover: mode cover
 cover: depth 14
 prove: mode prove
 prove: depth 8
-timeout 900
+timeout 600
 
 [engines]
 smtbmc bitwuzla

@@ -9,7 +9,7 @@ cover default
 prove
 
 [options]
-timeout 900
+timeout 600
 bmc: mode bmc
 bmc: depth 9
 cover: mode cover
