@@ -25,7 +25,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module thb_syn_top
 
 all: ci
 
-ci: lint elab test mutants
+ci: lint elab test mutants formal
 
 lint: lint-verilator lint-slang
 
@@ -74,7 +74,7 @@ mutants:
 
 .PHONY: formal
 formal:
-	bash formal/run.sh $(BUILD)/formal
+	FORMAL_JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal
 
 .PHONY: synth
 synth:
