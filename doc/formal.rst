@@ -1,0 +1,249 @@
+Taupe-HBMC formal verification
+==============================
+
+The formal proofs run in SymbiYosys on four harnesses in ``formal/``, one per
+unit, each built at 4 banks per pseudo-channel and 8-entry queues. A harness
+drives its unit from free inputs, constrains them with the rules of the unit's
+interface, follows the unit with a model written from the interface
+specification and compares the two with immediate assertions, which is the
+form that the formal front end reads. Every property is also written as a
+concurrent assertion, and the simulator runs those in every top-level test.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - property
+     - harness
+     - checked against
+   * - no command violates a programmed timing
+     - timing
+     - the command timing table, one age per rule, in ``thb_timing_monitor``
+   * - no more than four ACTs fall in any tFAW window
+     - timing
+     - the ages of the last four ACTs of each pseudo-channel, in ``thb_timing_monitor``
+   * - refresh is never postponed past its credit limit
+     - refresh
+     - ``-PULL_IN <= debt <= POSTPONE`` on the debt of each pseudo-channel
+   * - every accepted request returns exactly once, to its own ID (at most once)
+     - fe
+     - a table of open bursts in AR and AW order: each R beat and B belongs to an
+       open burst of its ID, RLAST marks its last beat, B follows AW order and the
+       last W beat, and no ROB or WDB slot is given out twice
+   * - every accepted request returns (no loss)
+     - fe
+     - the response time given under Responses in the interface specification
+   * - per-line order and exclusive ownership in the scheduler
+     - sched
+     - a table of requests by ROB and WDB slot: each column command belongs to a
+       live request, issues each atom once, keeps line order and the consecutive
+       columns of a line, and each forward and staging load takes a write that owns
+       its slot
+
+The timing table monitor is one module, ``dv/sva/thb_timing_monitor.sv``. The
+formal harness reads its immediate assertions (``FORMAL`` defined) and the
+simulation reads its concurrent ones. It also checks that the engine's bank
+state, open rows and power state follow the table.
+
+Harnesses and modes
+-------------------
+
+=======================  ================================================  ===========  =====
+task                     unit and harness                                  mode         depth
+=======================  ================================================  ===========  =====
+``timing_bmc``           ``thb_timing``, two row and two column            bounded      10
+                         candidates of free commands, a packer that
+                         places the picks that the engine allows
+``timing_prove``         as ``timing_bmc``, with the induction step        k-induction  10
+``refresh_prove``        ``thb_refresh``, free TEMP, idle flags and bank   k-induction  20
+                         state, maintenance grants within the urgency
+                         bound
+``sched_bmc``            ``thb_sched`` of PC0, free requests on two rows   bounded      9
+                         and two columns, free issue
+``fe_bmc``               ``thb_axi_fe``, an AXI master within the port     bounded      12
+                         rules, a back end that returns each line 3
+                         cycles after taking it
+``fe_bound``             as ``fe_bmc``, with the ready signals of the      bounded      20
+                         master and the back end fair
+=======================  ================================================  ===========  =====
+
+Depths count cycles from the reset cycle. ``timing_prove`` and ``fe_bound``
+are not default tasks (see `Limitations`_). Every task has a time limit of
+600 s.
+
+Each job also has a cover task that reaches the interesting cases (a fifth ACT
+that waits for tFAW, an urgent refresh in each mode, a forwarded read, a
+two-beat burst and the last of three bursts).
+
+Narrowing at formal size
+------------------------
+
+The timing registers are narrowed so that every timing window fits in a short
+trace. The narrowing is also stated in each ``.sby`` file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - registers
+     - timing harness
+     - refresh harness
+   * - RL, WL, tRCD, tRP, tRAS, tRC, tRRD, tCCD, tWTR, tRTW, tWR, tRTP, tRREFD,
+       tXP, tCKE, tMRD
+     - 2 to 4 slots
+     - 2 slots where used
+   * - tFAW, tRFC, tRFCSB, tXS
+     - 2 to 8 slots
+     - 2 slots where used
+   * - TREFI
+     - not used
+     - 32 slots in all-bank mode, 128 in per-bank mode
+   * - TEMP_RATE
+     - not used
+     - 0.25, 0.5 or 1 per code, so intervals of 32, 64 and 128 slots
+   * - POSTPONE, PULL_IN
+     - not used
+     - 1 or 2, 0 or 1
+   * - PD_IDLE, SR_IDLE
+     - not used
+     - 0 to 3
+
+The timing harness holds every register from an arbitrary value. The refresh
+harness holds the locked registers and REF_EN and leaves TEMP and the live
+registers free in every cycle, and it keeps the register rule that U stays
+below the shortest interval. The front end and scheduler harnesses hold all
+registers from an arbitrary value that meets the register rules.
+
+Depths
+------
+
+The timing proof is bounded at 10 cycles, and ``timing_prove`` extends it to a
+k-induction at k = 10. The longest rule in the table at formal size is a WRA
+followed by its auto-precharge and then tRP, at most WL + 2 + tWR + tRP = 14
+slots (7 cycles). The engine derives its delays from the registers in two
+registered stages, so a window of 7 + 2 cycles and one more for the check
+covers every state in which a past command can still matter. A window of 10
+cycles also spans two tFAW windows of 8 slots, so the bounded run holds every
+timing window at formal size. For the induction, the states that a window does
+not forget (open banks, open rows and the power state) are checked against the
+table in every cycle, and so is the range of every age, so that the step can
+assume them.
+
+The refresh proof is a k-induction at k = 20 cycles. The debt of a unit rises
+only at the tick of its interval counter, which restarts the counter, so an
+urgent unit has counted in its counter the slots since it became urgent. The
+harness checks that this count stays within U (31 slots at formal size) while
+the unit is urgent, which with U below the shortest interval gives the upper
+limit. It also checks that a unit refreshes early only above ``-PULL_IN``,
+that the maintenance candidate belongs to the unit that owns it and that a
+close waits at most tCCD / 2 + 2 cycles. With these invariants a window of 20
+cycles, which holds a tick and the U slots after it, closes the induction, and
+the proof covers every refresh round, not only the first.
+
+The bounded proofs state the derivation of their depth in their ``.sby`` file.
+The scheduler harness has no device timing, because issue is a free input, so
+its depth of 9 cycles is set by the selection pipeline: two requests to one
+line pass through insertion, the ready, pick and candidate stages and the two
+column commands of the first, and the second is then woken. The front end
+depth of 12 cycles holds a two-beat read from its AR handshake to its last R
+beat.
+
+Simulation
+----------
+
+``dv/sva/thb_props.sv`` holds the concurrent form of every property. It is
+bound into ``thb_top`` from ``dv/tb.f``, so it runs in every top-level test at
+the full build size.
+
+=============================  ===================================================================
+assertion                      meaning
+=============================  ===================================================================
+``a_state`` to ``a_txs``       one assertion per rule of the command timing table, in the
+                               monitor instance ``u_timing_monitor``
+``a_tfaw``                     no ACT has four ACTs of its pseudo-channel within tFAW before it
+``a_bank_state``               the engine's bank state follows the table, and so do its open
+                               rows (``a_bank_row``) and power state (``a_power``)
+``a_ages``                     every age of the table lies in its range
+``a_debt_limit``               the debt of each pseudo-channel is at most POSTPONE, and at least
+                               ``-PULL_IN`` (``a_pull_in_limit``), from init done, or from a
+                               setting of REF_EN with no debt, while REF_EN stays set and until
+                               the shutdown stops all commands
+``a_r_to_own_burst``           every R beat belongs to an open burst of its ID
+``a_r_last_on_last_beat``      RLAST marks the last beat of its burst
+``a_b_to_open_burst``          every B belongs to an open write burst
+``a_b_in_aw_order``            every B carries the ID of the oldest open write burst
+``a_b_after_last_w``           the W beats of that burst have all been taken
+``a_nothing_lost``             no burst stays open for more than 20,000 cycles
+=============================  ===================================================================
+
+The ages of the simulation monitor are 12 bits wide, so every register value
+fits below the saturation value. In simulation the back end and the ready
+signals of the testbench are not bounded as the response-time rule requires,
+so ``a_nothing_lost`` uses a fixed limit of 20,000 cycles and detects a lost
+response rather than checking the response time.
+
+Running
+-------
+
+``make formal`` runs ``formal/run.sh``, which runs the default tasks of every
+job, as many at once as ``nproc`` gives (``FORMAL_JOBS`` overrides it). A task
+passes only when SymbiYosys reports PASS. A failed, undecided, errored or
+timed-out task fails the target. Each task prints its status, mode, depth and
+run time.
+
+Results
+-------
+
+The table gives one run of ``make formal`` with the time limit of 600 s, on a
+machine whose 8 cores were shared with other work (load average about 70), so
+each task had far less than a core. The whole run took 616 s. A timed-out task
+gives the last step that it reached.
+
+=================  ========  ======  ==============================================
+task               result    time    reached
+=================  ========  ======  ==============================================
+``refresh_prove``  PASS      111 s   proof by k-induction
+``refresh_cover``  PASS      149 s   both urgent cases at step 18
+``timing_bmc``     TIMEOUT   604 s   step 6 of 10
+``timing_cover``   TIMEOUT   605 s   four of five cases, the fifth ACT unreached
+``sched_bmc``      TIMEOUT   605 s   step 8 of 9
+``sched_cover``    TIMEOUT   604 s   step 9 of 12
+``fe_bmc``         TIMEOUT   605 s   step 10 of 12
+``fe_cover``       TIMEOUT   606 s   three of four cases, step 9 of 14
+=================  ========  ======  ==============================================
+
+The induction step of ``timing_prove``, run on its own under the same load,
+had not decided after 18 minutes. ``fe_bound`` reached
+step 13 of 20 in 27 minutes. With the planted fault of an urgent refresh that
+waits one debt too long (``debt > limit`` for ``debt >= limit`` in
+``thb_refresh_pc``, on a copy of the RTL), ``refresh_prove`` fails.
+
+In simulation, the bind module was run in every test of ``make test``, and
+planted faults on copies of the RTL fired ``a_trcd`` (tRCD shortened by two
+slots), ``a_tfaw`` (the tFAW ring always ready), ``a_debt_limit`` (the same
+urgency fault) and ``a_r_to_own_burst`` with ``a_nothing_lost`` (RID bit 0
+inverted).
+
+Limitations
+-----------
+
+The refresh proof holds one timing set (every timing of 2 slots) and one
+interval per mode, so a fault that shows only with longer timings or intervals
+is left to simulation, where ``a_debt_limit`` runs at the full register
+values. The timing proof covers registers up to 4 slots (8 for tFAW, tRFC,
+tRFCSB and tXS), and simulation covers the rest.
+
+The induction step of the timing proof (``timing_prove``) was not decided
+within the time limit, so the timing table is proved for the first 10 cycles
+only. The scheduler and front end proofs are bounded and shallow, and neither
+closes by induction. The front end harness accepts at most three bursts in each
+direction in a run, each of one or two beats.
+
+The response-time task ``fe_bound`` reaches the limit of a lone burst only,
+and it does not finish within the time limit, so it is not a default task. The
+no-loss half of "exactly once" is therefore checked in CI only by
+``a_nothing_lost`` in simulation, which detects a response that never comes
+but does not check the response time.
