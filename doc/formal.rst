@@ -198,21 +198,21 @@ Results
 -------
 
 The table gives one run of ``make formal`` with the time limit of 600 s, on a
-machine whose 8 cores were shared with other work (load average about 70), so
-each task had far less than a core. The whole run took 616 s. A timed-out task
+machine whose 8 cores were shared with other work (load average 40 to 55), so
+each task had far less than a core. The whole run took 613 s. A timed-out task
 gives the last step that it reached.
 
 =================  ========  ======  ==============================================
 task               result    time    reached
 =================  ========  ======  ==============================================
-``refresh_prove``  PASS      111 s   proof by k-induction
+``refresh_prove``  PASS      139 s   proof by k-induction
 ``refresh_cover``  PASS      149 s   both urgent cases at step 18
-``timing_bmc``     TIMEOUT   604 s   step 6 of 10
-``timing_cover``   TIMEOUT   605 s   four of five cases, the fifth ACT unreached
-``sched_bmc``      TIMEOUT   605 s   step 8 of 9
-``sched_cover``    TIMEOUT   604 s   step 9 of 12
-``fe_bmc``         TIMEOUT   605 s   step 10 of 12
-``fe_cover``       TIMEOUT   606 s   three of four cases, step 9 of 14
+``sched_cover``    PASS      532 s   every case
+``timing_bmc``     TIMEOUT   603 s   step 6 of 10
+``timing_cover``   TIMEOUT   604 s   every case by step 7, then the limit
+``sched_bmc``      TIMEOUT   604 s   step 8 of 9
+``fe_bmc``         TIMEOUT   604 s   step 10 of 12
+``fe_cover``       TIMEOUT   604 s   every case by step 9, then the limit
 =================  ========  ======  ==============================================
 
 The induction step of ``timing_prove``, run on its own under the same load,
