@@ -55,9 +55,7 @@ module thb_sched_queue
     input  logic [             NB-1:0]                     keep_bank,
     input  logic [             NB-1:0]                     two_hit_bank,
     input  logic [             NB-1:0]                     aged_bank,
-    input  logic [             NB-1:0]                     target_bank,
-    input  logic                                           target_valid,
-    input  logic [             QW-1:0]                     target_index,
+    input  logic [             QD-1:0]                     cross_later,
     output logic [             NB-1:0]                     hit_part,
     output logic [             NB-1:0]                     two_hit_part,
     output logic [             NB-1:0]                     keep_part,
@@ -70,6 +68,15 @@ module thb_sched_queue
     input  logic [             NB-1:0]                     col_bank_block,
     input  logic [             NB-1:0]                     act_bank_block,
     input  logic [             NB-1:0]                     pre_bank_block,
+    input  logic [             QD-1:0]                     col_outside,
+    input  logic [             QD-1:0]                     act_outside,
+    input  logic [             QD-1:0]                     pre_outside,
+    output logic [             QD-1:0]                     live,
+    output logic [             QD-1:0][            BW-1:0] entry_bank,
+    output logic [             QD-1:0]                     blocked,
+    output logic [             QD-1:0]                     col_request,
+    output logic [             QD-1:0]                     act_request,
+    output logic [             QD-1:0]                     pre_request,
     output logic                                           col_any,
     output logic [             QW-1:0]                     col_index,
     output logic [             BW-1:0]                     col_bank,
@@ -80,14 +87,14 @@ module thb_sched_queue
     output logic [     SLOT_WIDTH-1:0]                     col_slot,
     output logic [STAGE_IDX_WIDTH-1:0]                     col_stage,
     output logic                                           col_precharge_ok,
-    output logic [      AGE_WIDTH-1:0]                     col_age,
+    output logic                                           col_yields,
     output logic                                           act_any,
+    output logic                                           act_yields,
     output logic [             BW-1:0]                     act_pick_bank,
     output logic [             RW-1:0]                     act_pick_row,
-    output logic [      AGE_WIDTH-1:0]                     act_age,
     output logic                                           pre_any,
+    output logic                                           pre_yields,
     output logic [             BW-1:0]                     pre_pick_bank,
-    output logic [      AGE_WIDTH-1:0]                     pre_age,
     output logic                                           stg_any,
     output logic [             QW-1:0]                     stg_index,
     output logic [             BW-1:0]                     stg_bank,
@@ -96,11 +103,11 @@ module thb_sched_queue
     output logic [ ATOMS_PER_LINE-1:0]                     stg_atoms,
     output logic [ ATOMS_PER_LINE-1:0]                     stg_full,
     output logic [     SLOT_WIDTH-1:0]                     stg_slot,
+    input  logic [             QD-1:0]                     aged_outside,
+    output logic [             QD-1:0]                     aged_request,
     output logic                                           aged_any,
+    output logic                                           aged_win,
     output logic [             QW-1:0]                     aged_index,
-    output logic [      AGE_WIDTH-1:0]                     aged_age,
-    output logic [             BW-1:0]                     aged_pick_bank,
-    output logic                                           aged_pick_hit,
     output logic                                           chain_free_any,
     output logic                                           empty
 );
@@ -126,8 +133,11 @@ module thb_sched_queue
   logic [QD-1:0][             QW-1:0] pred_index_q;
   logic [QD-1:0][      AGE_WIDTH-1:0] age_q;
   logic [QD-1:0]                      aged_q;
+  logic [QD-1:0]                      not_first_q;
+  logic [QD-1:0]                      blocked_q;
   logic [QD-1:0][             QD-1:0] order_q;
   logic [QD-1:0][             QD-1:0] older;
+  logic [QD-1:0][             QD-1:0] ahead;
 
   // registered ready vectors
   logic [QD-1:0]                      col_ready_q;
@@ -150,7 +160,7 @@ module thb_sched_queue
   logic [QD-1:0]                      entry_blocked;
   logic [QD-1:0]                      entry_completing;
   logic [QD-1:0]                      entry_issued;
-  logic [QD-1:0]                      live;
+  logic [QD-1:0]                      older_in_bank;
   logic [QD-1:0]                      insert_onehot;
 
   // The issue and done inputs report the previous cycle's column command. An entry that has
@@ -175,6 +185,7 @@ module thb_sched_queue
         if (i < j) older[i][j] = order_q[i][j];
         else if (i > j) older[i][j] = ~order_q[j][i];
         else older[i][j] = 1'b0;
+        ahead[j][i] = older[i][j];
       end
     end
   end
@@ -296,14 +307,52 @@ module thb_sched_queue
   logic [QD-1:0] aged_ready_d;
   logic [QD-1:0] precharge_ok_d;
 
-  // an aged request blocks younger ones in its bank, and the oldest aged request of each queue
-  // that needs its row opened blocks even aged ones, so it cannot starve once every request is aged
+  // Requests age at one rate, so a bank with an aged request has an aged oldest request, and
+  // that request blocks every other one in the bank. The order is one cycle old, and a new entry
+  // counts as blocked until it has been compared.
+  logic [QD-1:0][QD-1:0] same_bank;
+
   always_comb begin
-    for (int e = 0; e < QD; e++) begin
-      entry_blocked[e] = (aged_bank[bank_q[e]] & ~entry_aged[e])
-          | (target_bank[bank_q[e]] & ~(target_valid & (target_index == QW'(e))));
+    for (int i = 0; i < QD; i++) begin
+      same_bank[i][i] = 1'b0;
+      for (int j = i + 1; j < QD; j++) begin
+        same_bank[i][j] = (bank_q[i] == bank_q[j]);
+        same_bank[j][i] = same_bank[i][j];
+      end
     end
   end
+
+  always_comb begin
+    for (int e = 0; e < QD; e++) begin
+      older_in_bank[e] = cross_later[e] | |(live & ahead[e] & same_bank[e]);
+      entry_blocked[e] = aged_bank[bank_q[e]] & not_first_q[e];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      not_first_q <= '0;
+      blocked_q   <= '0;
+    end else begin
+      not_first_q <= older_in_bank | insert_onehot;
+      if (WRITE) blocked_q <= entry_blocked & live & ~staged_q;
+      else blocked_q <= entry_blocked & live;
+    end
+  end
+
+  // A winner that is not first in its bank carries that mark into the candidate register, which
+  // gives the command up when the bank comes to hold an aged request. The mark can only clear
+  // later, so a stale one costs a reload and never lets a blocked command through.
+  logic [QD-1:0] yields;
+
+  if (WRITE) begin : g_write_yields
+    assign yields = not_first_q & ~staged_q;
+  end else begin : g_read_yields
+    assign yields = not_first_q;
+  end
+
+  assign blocked = blocked_q;
+  assign entry_bank = bank_q;
 
   always_comb begin
     for (int e = 0; e < QD; e++) begin
@@ -334,7 +383,7 @@ module thb_sched_queue
           & ~entry_block[e];
       pre_ready_d[e] = entry_eligible[e] & entry_open[e] & ~row_hit_q[e]
           & ~keep_bank[bank_q[e]] & ~entry_block[e];
-      stg_ready_d[e] = WRITE & live[e] & ~staged_q[e] & ~wait_q[e];
+      stg_ready_d[e] = WRITE & live[e] & ~staged_q[e] & ~wait_q[e] & ~entry_blocked[e];
       aged_ready_d[e] = entry_aged[e] & ~wait_q[e];
       precharge_ok_d[e] = ~two_hit_bank[bank_q[e]];
     end
@@ -399,11 +448,7 @@ module thb_sched_queue
   end
 
   // pick stage
-  logic [QD-1:0] col_request;
-  logic [QD-1:0] act_request;
-  logic [QD-1:0] pre_request;
   logic [QD-1:0] stg_request;
-  logic [QD-1:0] aged_request;
   logic [QD-1:0] col_grant;
   logic [QD-1:0] act_grant;
   logic [QD-1:0] pre_grant;
@@ -432,7 +477,7 @@ module thb_sched_queue
       act_request[e] = act_ready_q[e] & live[e] & act_bank_ok[bank_q[e]];
       pre_request[e] = pre_ready_q[e] & live[e] & pre_bank_ok[bank_q[e]];
       stg_request[e] = stg_ready_q[e] & live[e] & ~staged_q[e];
-      aged_request[e] = aged_ready_q[e] & live[e] & ~wait_q[e];
+      aged_request[e] = aged_ready_q[e] & live[e] & ~wait_q[e] & ~blocked_q[e];
     end
   end
 
@@ -441,6 +486,7 @@ module thb_sched_queue
   ) u_col_oldest (
       .request(col_request),
       .older  (older),
+      .outside(col_outside),
       .grant  (col_grant),
       .any    (col_any)
   );
@@ -450,6 +496,7 @@ module thb_sched_queue
   ) u_act_oldest (
       .request(act_request),
       .older  (older),
+      .outside(act_outside),
       .grant  (act_grant),
       .any    (act_any)
   );
@@ -459,6 +506,7 @@ module thb_sched_queue
   ) u_pre_oldest (
       .request(pre_request),
       .older  (older),
+      .outside(pre_outside),
       .grant  (pre_grant),
       .any    (pre_any)
   );
@@ -468,6 +516,7 @@ module thb_sched_queue
   ) u_stg_oldest (
       .request(stg_request),
       .older  (older),
+      .outside('0),
       .grant  (stg_grant),
       .any    (stg_any)
   );
@@ -477,8 +526,9 @@ module thb_sched_queue
   ) u_aged_oldest (
       .request(aged_request),
       .older  (older),
+      .outside(aged_outside),
       .grant  (aged_grant),
-      .any    (aged_any)
+      .any    (aged_win)
   );
 
   // winner fields
@@ -492,12 +542,12 @@ module thb_sched_queue
     col_slot = '0;
     col_stage = '0;
     col_precharge_ok = 1'b0;
-    col_age = '0;
+    col_yields = 1'b0;
+    act_yields = 1'b0;
     act_pick_bank = '0;
     act_pick_row = '0;
-    act_age = '0;
+    pre_yields = 1'b0;
     pre_pick_bank = '0;
-    pre_age = '0;
     stg_index = '0;
     stg_bank = '0;
     stg_row = '0;
@@ -506,9 +556,6 @@ module thb_sched_queue
     stg_full = '0;
     stg_slot = '0;
     aged_index = '0;
-    aged_age = '0;
-    aged_pick_bank = '0;
-    aged_pick_hit = 1'b0;
     for (int e = 0; e < QD; e++) begin
       if (col_grant[e]) begin
         col_index = col_index | QW'(e);
@@ -520,16 +567,16 @@ module thb_sched_queue
         col_slot = col_slot | slot_q[e];
         col_stage = col_stage | stage_q[e];
         col_precharge_ok = col_precharge_ok | precharge_ok_q[e];
-        col_age = col_age | age_q[e];
+        col_yields = col_yields | yields[e];
       end
       if (act_grant[e]) begin
+        act_yields = act_yields | yields[e];
         act_pick_bank = act_pick_bank | bank_q[e];
         act_pick_row = act_pick_row | row_q[e];
-        act_age = act_age | age_q[e];
       end
       if (pre_grant[e]) begin
+        pre_yields = pre_yields | yields[e];
         pre_pick_bank = pre_pick_bank | bank_q[e];
-        pre_age = pre_age | age_q[e];
       end
       if (stg_grant[e]) begin
         stg_index = stg_index | QW'(e);
@@ -542,14 +589,13 @@ module thb_sched_queue
       end
       if (aged_grant[e]) begin
         aged_index = aged_index | QW'(e);
-        aged_age = aged_age | age_q[e];
-        aged_pick_bank = aged_pick_bank | bank_q[e];
-        aged_pick_hit = aged_pick_hit | entry_hit[e];
       end
     end
   end
 
-  assign chain_free_any = |(live & ~wait_q);
+  // a request blocked by the age cap cannot issue, so it neither asks for a mode nor holds one
+  assign aged_any = |aged_request;
+  assign chain_free_any = |(live & ~wait_q & ~blocked_q);
   assign empty = ~|valid_q;
 
 `ifndef SYNTHESIS
