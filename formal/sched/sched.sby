@@ -21,12 +21,13 @@ prove: depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top thb_sched_formal thb_pkg.sv thb_sched_oldest.sv thb_sched_queue.sv thb_sched.sv thb_sched_formal.sv
+read_slang -D FORMAL -D SYNTHESIS --top thb_sched_formal thb_pkg.sv thb_sched_oldest.sv thb_sched_cross.sv thb_sched_queue.sv thb_sched.sv thb_sched_formal.sv
 prep -top thb_sched_formal
 
 [files]
 ../../rtl/thb_pkg.sv
 ../../rtl/thb_sched_oldest.sv
+../../rtl/thb_sched_cross.sv
 ../../rtl/thb_sched_queue.sv
 ../../rtl/thb_sched.sv
 thb_sched_formal.sv
