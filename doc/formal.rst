@@ -198,21 +198,21 @@ Results
 -------
 
 The table gives one run of ``make formal`` with the time limit of 600 s, on a
-machine whose 8 cores were shared with other work (load average 40 to 55), so
-each task had far less than a core. The whole run took 613 s. A timed-out task
-gives the last step that it reached.
+machine whose 8 cores were shared with other work (load average 40 to 58), so
+each task had far less than a core. The whole run took 612 s. A timed-out task
+gives the last step that it reached. It was not run on a machine with 2 cores.
 
 =================  ========  ======  ==============================================
 task               result    time    reached
 =================  ========  ======  ==============================================
-``refresh_prove``  PASS      139 s   proof by k-induction
-``refresh_cover``  PASS      149 s   both urgent cases at step 18
-``sched_cover``    PASS      532 s   every case
-``timing_bmc``     TIMEOUT   603 s   step 6 of 10
-``timing_cover``   TIMEOUT   604 s   every case by step 7, then the limit
-``sched_bmc``      TIMEOUT   604 s   step 8 of 9
-``fe_bmc``         TIMEOUT   604 s   step 10 of 12
-``fe_cover``       TIMEOUT   604 s   every case by step 9, then the limit
+``refresh_prove``  PASS      85 s    proof by k-induction
+``refresh_cover``  PASS      83 s    both urgent cases at step 18
+``sched_bmc``      PASS      466 s   depth 9
+``sched_cover``    PASS      464 s   every case
+``timing_cover``   PASS      548 s   every case by step 7
+``fe_cover``       PASS      472 s   every case by step 9
+``timing_bmc``     TIMEOUT   604 s   step 7 of 10
+``fe_bmc``         TIMEOUT   604 s   step 11 of 12
 =================  ========  ======  ==============================================
 
 The induction step of ``timing_prove``, run on its own under the same load,
@@ -238,7 +238,8 @@ tRFCSB and tXS), and simulation covers the rest.
 
 The induction step of the timing proof (``timing_prove``) was not decided
 within the time limit, so the timing table is proved for the first 10 cycles
-only. The scheduler and front end proofs are bounded and shallow, and neither
+only, and that bounded run and the front end run did not finish within the
+limit on the shared machine. The scheduler and front end proofs are bounded and shallow, and neither
 closes by induction. The front end harness accepts at most three bursts in each
 direction in a run, each of one or two beats.
 
