@@ -5,6 +5,7 @@ module tb;
   import thb_pkg::*;
   import tb_pkg::*;
   import tb_rules_pkg::*;
+  import tb_order_pkg::*;
   import tb_env_pkg::*;
 
   parameter int NUM_BANKS = 16;
@@ -86,10 +87,13 @@ module tb;
 
   tb_if bus (.clk(clk));
 
+  // A two-state start gives rst_n no falling edge at time zero, so the asynchronous reset would
+  // wait for the first clock edge. Reset is therefore asserted with an edge just after time zero.
   initial begin
-    bus.rst_n = 1'b0;
+    bus.rst_n = 1'b1;
     bus.apb_req = '0;
     env.vif = bus;
+    #1 bus.rst_n = 1'b0;
   end
 
   assign rst_n = bus.rst_n;
@@ -154,6 +158,27 @@ module tb;
 
   `include "tb_axi.svh"
 
+  // Scheduler offers that the timing engine allows in a slot, taken from the unit interface of
+  // the top level. A command placed in cycle n is on phy_req in cycle n + 1, so the monitor
+  // gets the offers one cycle late.
+  bit act_offer_now[NUM_PC];
+  bit column_offer_now[NUM_PC];
+  always @(negedge clk) begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      int row_index;
+      int column_index;
+      row_index = (pc == 0) ? RC_ACT0 : RC_ACT1;
+      column_index = (pc == 0) ? CC_PC0 : CC_PC1;
+      order.act_offer[pc] = act_offer_now[pc];
+      order.column_offer[pc] = column_offer_now[pc];
+      act_offer_now[pc] = u_dut.row_cand[row_index].valid === 1'b1 &&
+          u_dut.row_cand[row_index].cmd == ROW_ACT && u_dut.row_ok[row_index] != '0;
+      column_offer_now[pc] = u_dut.col_cand[column_index].valid === 1'b1 &&
+          u_dut.col_cand[column_index].cmd inside {COL_RD, COL_RDA, COL_WR, COL_WRA} &&
+          u_dut.col_ok[column_index] != '0;
+    end
+  end
+
   // reset, ready and valid quiet during reset and the cycle after
   logic rst_n_seen = 1'b0;
   always @(posedge clk) begin
@@ -168,8 +193,56 @@ module tb;
     rst_n_seen <= rst_n;
   end
 
+  // control outputs known from the first reset on
+  bit reset_applied = 1'b0;
+  always @(posedge clk) begin
+    logic [NUM_PC*NUM_SLOTS-1:0] write_valid;
+    for (int pc = 0; pc < NUM_PC; pc++)
+    for (int s = 0; s < NUM_SLOTS; s++) write_valid[pc*NUM_SLOTS+s] = phy_req.wdata[pc][s].valid;
+    if (rst_n === 1'b0) reset_applied = 1'b1;
+    if (reset_applied) begin
+      if ($isunknown(
+              {
+                axi_rsp.aw_ready,
+                axi_rsp.w_ready,
+                axi_rsp.b_valid,
+                axi_rsp.ar_ready,
+                axi_rsp.r_valid,
+                apb_rsp.pready,
+                phy_req.row[0].cmd,
+                phy_req.row[1].cmd,
+                phy_req.col[0].cmd,
+                phy_req.col[1].cmd,
+                write_valid,
+                phy_req.dram_rst_n,
+                phy_req.cke,
+                irq
+              }
+          ))
+        fail_check($sformatf(
+                   "unknown control output: AW, W and AR ready %b%b%b, B and R valid %b%b, pready %b row %h %h col %h %h wdata valid %b dram_rst_n %b cke %b irq %b",
+                   axi_rsp.aw_ready,
+                   axi_rsp.w_ready,
+                   axi_rsp.ar_ready,
+                   axi_rsp.b_valid,
+                   axi_rsp.r_valid,
+                   apb_rsp.pready,
+                   phy_req.row[0].cmd,
+                   phy_req.row[1].cmd,
+                   phy_req.col[0].cmd,
+                   phy_req.col[1].cmd,
+                   write_valid,
+                   phy_req.dram_rst_n,
+                   phy_req.cke,
+                   irq
+                   ));
+      else pass_check();
+    end
+  end
+
   task automatic finish_test();
     repeat (20) @(posedge clk);
+    order.finish();
     if (error_count == 0 && check_count > 0) begin
       $display("%0d checks, %0d R beats, %0d reads and %0d writes completed in %0d cycles",
                check_count, model.beats_checked, model.reads_done, model.writes_done, cycle);
