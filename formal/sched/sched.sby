@@ -1,9 +1,15 @@
+# Formal size: pseudo-channel 0 with 4 banks and 8-entry queues, eight ROB and WDB slots, two rows
+# and two line columns. Issue, blocks and the WDB level are free inputs, so no timing window of the
+# device bounds the trace. The depth of 9 cycles holds two requests to one line through the
+# insertion, ready, pick and candidate stages, the two column commands of the first and the wake-up
+# of the second, which is the shortest trace that can break line order.
 [tasks]
 bmc default
 cover default
 prove
 
 [options]
+timeout 600
 bmc: mode bmc
 bmc: depth 9
 cover: mode cover
@@ -15,12 +21,13 @@ prove: depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top thb_sched_formal thb_pkg.sv thb_sched_oldest.sv thb_sched_queue.sv thb_sched.sv thb_sched_formal.sv
+read_slang -D FORMAL -D SYNTHESIS --top thb_sched_formal thb_pkg.sv thb_sched_oldest.sv thb_sched_cross.sv thb_sched_queue.sv thb_sched.sv thb_sched_formal.sv
 prep -top thb_sched_formal
 
 [files]
 ../../rtl/thb_pkg.sv
 ../../rtl/thb_sched_oldest.sv
+../../rtl/thb_sched_cross.sv
 ../../rtl/thb_sched_queue.sv
 ../../rtl/thb_sched.sv
 thb_sched_formal.sv
