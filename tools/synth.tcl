@@ -1,6 +1,6 @@
-lassign $argv out_dir file_list top_file sdc_file threads
+set parameters [lassign $argv out_dir file_list top_file sdc_file threads stages_dir]
 if {$sdc_file eq ""} {
-  puts stderr "usage: gatesyn tools/synth.tcl OUT_DIR FILE_LIST TOP_FILE SDC \[THREADS\]"
+  puts stderr "usage: gatesyn tools/synth.tcl OUT_DIR FILE_LIST TOP_FILE SDC \[THREADS \[STAGES_DIR \[NAME=VALUE ..\]\]\]"
   exit 2
 }
 if {$threads eq ""} {
@@ -53,14 +53,24 @@ foreach path $sources {
     exit 1
   }
 }
-read_rtl -top $top {*}$sources $top_file
+set parameter_args {}
+foreach parameter $parameters {
+  lappend parameter_args -parameter $parameter
+}
+read_rtl -top $top {*}$parameter_args {*}$sources $top_file
 
 # Unit borders are kept only to name the cells of each unit. Logic is still optimized across them
 # and the netlist is written flat.
 set_keep_hierarchy -all -across
 
 read_sdc $sdc_file
-synthesize
+
+# the stages guide the equivalence check of the netlist
+if {$stages_dir ne "" && $stages_dir ne "-"} {
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 
 file mkdir $out_dir
 write_netlist -flat -paths $out_dir/$top.v

@@ -15,3 +15,8 @@ PNR_EXE       = /usr/local/bin/laypnr
 
 # a line of a simulation log that reports a failure while running, not while building
 SIM_FAIL_PATTERN = ^(ERROR|FATAL):
+
+# layout: the stock flow scripts run the router on the netlist of synthesis
+PNR_FLOW      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE)
+EQUIV_RUN     = bash tools/equiv.sh
+SIM_GATE_OPTS = -nospecify
