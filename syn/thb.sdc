@@ -9,5 +9,8 @@ set_output_delay -clock clk -max 800 [all_outputs]
 set_output_delay -clock clk -min 40 [all_outputs]
 set_load 2 [all_outputs]
 
-# rst_n is synchronized by the integrator and gets its buffer tree in layout, so it is not timed before placement
-set_false_path -from [get_ports rst_n]
+# rst_n comes from the integrator's synchronizer on clk. Its 37,000 loads have no buffer tree in
+# synthesis, so it is timed only in layout (TIME_RESET set), where recovery and removal are checked.
+if {![info exists ::env(TIME_RESET)]} {
+  set_false_path -from [get_ports rst_n]
+}
