@@ -94,26 +94,33 @@ GATE_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) 
 
 .PHONY: pnr
 pnr:
-	@rm -rf $(PNR_BUILD) && mkdir -p $(PNR_BUILD)/synth $(PNR_BUILD)/gate
+	@rm -rf $(PNR_BUILD) && mkdir -p $(PNR_BUILD)/synth $(PNR_BUILD)/gate && touch $(PNR_BUILD)/failed
 	$(SYNTH_RUN) $(PNR_BUILD)/synth $(RTL_F) syn/thb_syn_top.sv syn/thb.sdc $(JOBS) $(PNR_BUILD)/synth/stages \
 	  $(PNR_PARAMS) > $(PNR_BUILD)/synth/synth.log 2>&1 || { tail -20 $(PNR_BUILD)/synth/synth.log; exit 1; }
 	@cat $(PNR_BUILD)/synth/summary.txt
-	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_FLOW_DIR) NUM_CORES=$(JOBS) \
-	  PNR_NETLIST=$(PNR_BUILD)/synth/thb_syn_top.v > $(PNR_BUILD)/flow.log 2>&1 || { tail -30 $(PNR_BUILD)/flow.log; exit 1; }
-	python3 syn/pnr/check_reports.py $(PNR_REPORTS)
-	$(EQUIV_RUN) $(PNR_BUILD)/equiv $(PNR_RESULTS)/6_final.v $(PNR_BUILD)/synth/stages $(RTL_F) syn/thb_syn_top.sv $(PNR_PARAMS)
 	grep -v -e rtl/thb.f -e rtl/models.f dv/tb.f > $(PNR_BUILD)/gate/tb.f
 	$(SIM_RUN) $(SIM_GATE_OPTS) rtl/thb_pkg.sv rtl/thb_ecc_pkg.sv $(GATE_MODELS) $(PNR_BUILD)/synth/thb_syn_top.v \
 	  syn/pnr/thb_top_netlist.sv -f $(PNR_BUILD)/gate/tb.f $(SIM_TOP_OPT) tb $(SIM_SEED_OPT) 1 $(addprefix -G,$(PNR_PARAMS)) \
-	  +TEST=test_smoke_rw > $(PNR_BUILD)/gate/smoke.log 2>&1 || { tail -20 $(PNR_BUILD)/gate/smoke.log; exit 1; }
-	@grep "TEST PASSED" $(PNR_BUILD)/gate/smoke.log
-	for netlist in $(PNR_BUILD)/synth/thb_syn_top.v $(PNR_RESULTS)/6_final.v; do \
+	  +TEST=test_smoke_rw > $(PNR_BUILD)/gate/smoke.log 2>&1 && grep -H "TEST PASSED" $(PNR_BUILD)/gate/smoke.log \
+	  || { tail -20 $(PNR_BUILD)/gate/smoke.log; echo "gate-level test_smoke_rw" >> $(PNR_BUILD)/failed; }
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_FLOW_DIR) NUM_CORES=$(JOBS) \
+	  PNR_NETLIST=$(PNR_BUILD)/synth/thb_syn_top.v > $(PNR_BUILD)/flow.log 2>&1 || { tail -30 $(PNR_BUILD)/flow.log; exit 1; }
+	python3 syn/pnr/check_reports.py $(PNR_REPORTS) || echo "layout reports" >> $(PNR_BUILD)/failed
+	$(EQUIV_RUN) $(PNR_BUILD)/equiv $(PNR_RESULTS)/6_final.v $(PNR_BUILD)/synth/stages $(RTL_F) syn/thb_syn_top.sv \
+	  $(PNR_PARAMS) || echo "equivalence of the routed netlist" >> $(PNR_BUILD)/failed
+	@# the reset check must fail on a copy whose asynchronous resets are cut
+	sed "s/\.RESETN([^)]*)/.RESETN(1'b1)/" $(PNR_BUILD)/synth/thb_syn_top.v > $(PNR_BUILD)/gate/unreset.v
+	for netlist in $(PNR_BUILD)/synth/thb_syn_top.v $(PNR_RESULTS)/6_final.v $(PNR_BUILD)/gate/unreset.v; do \
+	  log=$(PNR_BUILD)/gate/reset.$$(basename $$netlist .v).log; \
 	  $(SIM_RUN) $(SIM_GATE_OPTS) rtl/thb_pkg.sv $(GATE_MODELS) $$netlist syn/pnr/thb_reset_tb.sv \
-	    $(SIM_TOP_OPT) thb_reset_tb $(filter -GAXI_ID_WIDTH=%,$(addprefix -G,$(PNR_PARAMS))) \
-	    > $(PNR_BUILD)/gate/reset.$$(basename $$netlist .v).log 2>&1 \
-	    && grep -H "RESET CHECK PASSED" $(PNR_BUILD)/gate/reset.$$(basename $$netlist .v).log \
-	    || { tail -20 $(PNR_BUILD)/gate/reset.$$(basename $$netlist .v).log; exit 1; }; \
+	    $(SIM_TOP_OPT) thb_reset_tb $(filter -GAXI_ID_WIDTH=%,$(addprefix -G,$(PNR_PARAMS))) > $$log 2>&1; \
+	  echo "$$netlist: $$(grep -h -o "RESET CHECK [A-Z]*" $$log || echo no verdict)"; \
 	done
+	@grep -q "RESET CHECK PASSED" $(PNR_BUILD)/gate/reset.thb_syn_top.log || echo "reset check, synthesized" >> $(PNR_BUILD)/failed
+	@grep -q "RESET CHECK PASSED" $(PNR_BUILD)/gate/reset.6_final.log || echo "reset check, routed" >> $(PNR_BUILD)/failed
+	@grep -q "RESET CHECK FAILED" $(PNR_BUILD)/gate/reset.unreset.log || echo "reset check missed cut resets" >> $(PNR_BUILD)/failed
+	@if [ -s $(PNR_BUILD)/failed ]; then echo "pnr failed:"; sed 's/^/  /' $(PNR_BUILD)/failed; exit 1; fi
+	@echo "pnr: every step passed"
 
 clean:
 	rm -rf $(BUILD)
