@@ -17,7 +17,7 @@ PNR_EXE       = /usr/local/bin/laypnr
 SIM_FAIL_PATTERN = ^(ERROR|FATAL):
 
 # layout: the stock flow scripts run the router on the netlist of synthesis
-# the virtual clock of the port delays follows the tree (align_virtual_clocks -follow)
-PNR_FLOW      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE) PNR_ALIGN_VIRTUAL_CLOCKS=1
+PNR_FLOW      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE) \
+                PRE_CTS_TCL=$(abspath tools/pnr_cts.tcl)
 EQUIV_RUN     = bash tools/equiv.sh
 SIM_GATE_OPTS = -nospecify
