@@ -1,5 +1,3 @@
-// Starts the netlist from unknown state with every input known, holds reset and fails if a control
-// output is unknown in the cycles after reset is released.
 module thb_reset_tb;
 
   timeunit 1ps; timeprecision 1ps;
