@@ -112,9 +112,20 @@ Selection
 Selection is FR-FCFS in two registered stages, a ready stage and a pick stage,
 in front of three candidate registers (column, ACT and PRE). The priority is:
 
-#. A request older than ``AGE_CAP`` cycles.
+#. In a bank that holds a request older than ``AGE_CAP`` cycles, the oldest
+   request of the bank.
 #. Column commands to open rows, oldest first.
 #. The ACT and PRE that the oldest waiting requests need.
+
+Age is kept as an order, not compared as a count. Each queue has an age matrix
+over its entries, and a cross matrix of QUEUE_DEPTH x QUEUE_DEPTH flops records
+for every read and write entry which of the two entered first. It is written
+only at insertion, where a new read is marked younger than every write in the
+queue and a new write younger than every read, the read of a same-cycle pair
+included. A pick therefore takes one oldest request over both queues. An entry
+wins when no requesting entry of its own queue is older (the age matrix) and no
+requesting entry of the other queue is older (the cross matrix), so exactly one
+entry wins and the two queues need no age compare after their picks.
 
 The pick skips entries that already sit in a candidate register or issued in
 the previous cycle. A candidate register loads the next pick at the edge that
@@ -160,20 +171,63 @@ request whose chain predecessor has issued. The mode is then held until that
 request and a batch of at least 4 column commands have issued. RMW reads issue
 in either mode.
 
-Once a request passes the age cap, no younger request may open a row or issue
-a hit in its bank until it has issued. Writes that hold a staging register and
-the second command of a line already started are exempt.
+Age cap
+~~~~~~~
+
+Every entry counts its age from insertion, so the aged entries are always the
+oldest ones, and a bank with an aged entry has an aged entry as its oldest. That
+entry owns the bank. Every other request of the bank is blocked for ACT, PRE
+and its first column command until the owner has issued its last column
+command. Writes that hold a staging register and the second command of a line
+already started are exempt.
+
+The rule is evaluated from registered state in three steps:
+
+==================  ===============================================================
+step                contents
+==================  ===============================================================
+bank order          per entry, whether an older live entry of either queue shares its
+                    bank (age or cross matrix and a bank compare), registered. A new
+                    entry counts as not first until it has been compared.
+aged banks          per bank, whether it holds an aged entry, registered
+block               not first and in an aged bank, used by the ready stage
+==================  ===============================================================
+
+A pick also hands its winner's not-first mark to the candidate register, with
+the mark cleared for a write that holds a staging register. A candidate whose
+mark is set and whose bank becomes aged is masked at once and dropped, unless
+it is the second column command of a started line. The mark can only go from
+set to clear while the entry waits, so a stale mark costs a reload and never
+lets a blocked command through. Staging skips blocked writes. A blocked request counts as unable
+to issue in the mode conditions above, so it neither triggers nor keeps a mode,
+and it is not taken as the target of a hold. A hold whose target comes to be
+blocked, because an older request of its bank has become free to issue, is
+given up, and the next hold goes to the oldest aged request that can issue,
+which is always the owner of its bank. The owner's aged flag is set in cycle
+E + ``AGE_CAP`` + 2, with E the cycle in which the owner entered, and the
+bank's aged bit masks the candidates from the next cycle, so the last command
+of a blocked request reaches ``phy_req`` no later than cycle E + ``AGE_CAP`` + 3.
 
 Write staging
 ~~~~~~~~~~~~~
 
-Each pseudo-channel has two staging registers in the command path. The
+Each pseudo-channel has twelve staging registers in the command path. The
 scheduler loads an idle one for the oldest write whose chain predecessor has
-issued, and never loads the same register in two consecutive cycles. In ECC
+issued and whose bank has no older aged request, and never loads the same
+register in two consecutive cycles. In ECC
 mode the atoms that are not full are merge atoms. For each, an RMW read (a RD
 tagged with the staging register) is offered. A WR is offered only when its
 staging register is ready. Staging never waits for a write that cannot issue,
 because holders are exempt from the age block.
+
+A register is held from its load until the last write data of its line has
+been sent. Over that time the line is read from the WDB, encoded, waits for
+its WRs and waits WL for its data slots, which at the reference timings takes
+more than ten cycles, so about six registers are busy while WRs issue every
+cycle. A write precharges or opens a row only once it holds a register, so the
+remaining registers set how early a page switch can start. With twelve, enough
+lines are staged ahead of the WR in issue to hide tRP + tRCD of the reference
+set behind the WRs of the open page.
 
 Timing engine
 -------------
@@ -202,14 +256,34 @@ Command and data path
 
 The packer places at most one row and one column command per slot, using only
 the timing engine's answers. Refresh and power commands and init commands come
-first, then the schedulers. When both pseudo-channels offer a column command,
-they take alternate slots. The slot after an ACT on the row bus stays empty.
+first, then the schedulers. The slot after an ACT on the row bus stays empty.
+When the commands of both pseudo-channels want the same slot, the turn of the
+bus decides. Each bus has a turn register, which passes to the other
+pseudo-channel only when that pseudo-channel had an allowed command (an ACT on
+the row bus) that lost to a placed one of the turn holder. A loser therefore
+wins its next contest, and the pseudo-channels never drift apart by more than
+one command while both keep offering.
 
 Write data is placed at WL from the staging registers through a small queue of
 scheduled sends per pseudo-channel, so no delay line of WL cycles of data is
 needed. At most ceil((WL + 2) / 2) + 1 writes per pseudo-channel are in flight
-between issue and data. Read capture keeps a tag FIFO per pseudo-channel,
-pushed when a RD issues and popped when its atom arrives. A captured atom goes
+between issue and data. Each atom of a staging register keeps 32 mask bits,
+which hold the strobes until the atom is encoded and its check bits after
+that, so a line takes 576 flops in either mode. The merge under the strobes
+and the poison rule are both done before the encode. Each pseudo-channel
+encodes one atom a cycle. A full atom is encoded from the WDB line as it
+arrives, and any other atom is chosen one cycle ahead of its encode, which
+keeps the search over the staging registers out of the encoder path.
+
+The WDB read port returns one line a cycle, and at the full write rate both
+pseudo-channels together need a line in every cycle. The port grants forward
+copies and staging fills in turn when both wait, so each forward copy delays a
+fill by one cycle. The fills of the staging registers are taken round robin,
+and so are the WDB releases, one a cycle.
+
+Read capture keeps a tag FIFO of 32 reads per pseudo-channel, pushed when a RD
+issues and popped when its atom arrives, which sets the RL limit of full-rate
+reads given in the interface specification. A captured atom goes
 through the ECC decoder in one registered stage and is assembled into a line.
 A line goes to the ROB, and an RMW atom is merged into its staging register
 under the strobes.
@@ -224,6 +298,37 @@ urgency it raises ``ref_block`` for the banks concerned, closes them and issues
 the refresh. It also decides power-down and self-refresh entry from the idle
 outputs of the front end, schedulers and command path, and runs the CATTRIP
 shutdown.
+
+A refresh sequence per pseudo-channel (``thb_refresh_pc``) starts at one of
+three conditions: urgency, a positive debt with its banks quiet or the
+scheduler idle, or a pull-in while the scheduler is idle and the debt is above
+``-PULL_IN``. A 4-bit counter per bank marks the bank quiet after 15 closed
+cycles. Without it, a due refresh under a page-miss stream takes each bank in
+the gap between the scheduler's PRE and ACT and stalls the stream for tRFCSB,
+one bank after the other. Every start prefers a quiet bank, then a closed one,
+then any bank still owed in the round. The scheduler's ``idle`` output stands for "holds no request".
+While the debt is at or below zero, a sequence that has not yet issued its
+refresh is dropped as soon as ``idle`` falls. The unit returns to its idle
+state and clears ``ref_block`` in the next cycle, and the arbiter drops the
+unit's PRE, PREA, REF or REFSB from the candidate register in the same cycle,
+as it does when ``REF_EN`` is cleared. A PRE that issues in the cycle of the
+drop stays issued, and only the refresh behind it is dropped. The drop reads
+the scheduler's idle flag and the debt, both from flops, and feeds only the
+load of the candidate register. Due and urgent
+sequences are never dropped.
+
+=============================  ====================================================
+assertion                      rule
+=============================  ====================================================
+pull_in_only_when_idle         a sequence started at a debt of zero or less finds
+                               the scheduler idle
+due_under_load_on_quiet_banks  a due sequence that is not urgent starts with the
+                               scheduler busy only on quiet banks
+withdrawn_pull_in_releases     a dropped sequence is idle with no block in the
+                               next cycle
+pull_in_gives_way              no PRE, PREA, REF or REFSB of a pull-in issues once
+                               the scheduler has been busy for two cycles
+=============================  ====================================================
 
 Register file and init sequencer
 --------------------------------
@@ -353,8 +458,10 @@ AR and AW queues      64 and 32 bursts                                  flops
 WDB                   32 lines of 512 data and 64 strobe bits           1R1W RAM
 ROB data              64 lines per pseudo-channel                       two 1R1W RAMs of 64 x 512
 forward buffer        4 lines                                           flops
-write staging         2 encoded lines per pseudo-channel                flops
+write staging         12 lines per pseudo-channel of 512 data and 64    flops
+                      strobe or check bits
 scheduler queues      2 x 2 x QUEUE_DEPTH entries                       flops with CAM compare
+read and write order  QUEUE_DEPTH x QUEUE_DEPTH bits per PC             flops
 ====================  ================================================  ===============================
 
 The RAM wrapper keeps arrays up to 4,096 bits in flops and maps larger arrays
