@@ -8,4 +8,5 @@ dv/tb/tb_if.sv
 dv/tb/tb_env_pkg.sv
 dv/tb/tb_phy.sv
 dv/tb/tb_checker.sv
+dv/tb/tb_cover.sv
 dv/tb/tb.sv

@@ -152,6 +152,21 @@ module tb;
       .irq(irq)
   );
 
+  tb_cover #(
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_cover (
+      .clk(clk),
+      .rst_n(rst_n),
+      .axi_req(axi_req),
+      .axi_rsp(axi_rsp),
+      .apb_req(apb_req),
+      .apb_rsp(apb_rsp),
+      .phy_req(phy_req),
+      .phy_rsp(phy_rsp),
+      .irq(irq)
+  );
+
   `include "tb_axi.svh"
 
   // reset, ready and valid quiet during reset and the cycle after
