@@ -11,6 +11,7 @@ SYNTH_LINT    = gatesyn lint --rules chip --no-latches --portable
 SYNTH_LINT_OURS = --ours
 
 EQUIV         = eqcheck
+EQUIV_RTL     = bash tools/equiv_rtl.sh
 PNR_EXE       = /usr/local/bin/laypnr
 
 # a line of a simulation log that reports a failure while running, not while building
