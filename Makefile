@@ -70,7 +70,7 @@ coverage:
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	SIM="$(SIM_RUN)" SEED_OPT="$(SIM_SEED_OPT)" TOP_OPT="$(SIM_TOP_OPT)" FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
-	  BUILD=$(BUILD)/mutants JOBS=$(JOBS) bash dv/mutants/run.sh dv/mutants/table.tsv
+	  EQUIV="$(EQUIV_RTL)" BUILD=$(BUILD)/mutants JOBS=$(JOBS) bash dv/mutants/run.sh dv/mutants/table.tsv
 
 .PHONY: formal
 formal:

@@ -109,12 +109,13 @@ def main():
             for line in handle:
                 if line.startswith("m"):
                     fields = line.rstrip("\n").split("\t")
-                    existing.add((fields[1], int(fields[2])))
+                    existing.add((fields[1], fields[4]))
                     next_id = max(next_id, int(fields[0][1:]) + 1)
 
     control, data = candidate_lines(args.files)
-    control = [row for row in control if (row[0], row[1]) not in existing]
-    data = [row for row in data if (row[0], row[1]) not in existing]
+    # rows are matched by text, since their lines move with later edits
+    control = [row for row in control if (row[0], row[2].strip()) not in existing]
+    data = [row for row in data if (row[0], row[2].strip()) not in existing]
     half = args.count // 2 if args.control is None else args.control
     drawn = [(row, "control") for row in shuf(control, half, args.seed)]
     drawn += [(row, "data") for row in shuf(data, args.count - half, args.seed)]
