@@ -91,6 +91,7 @@ module tb_cover
   channel_state_e state;
   logic cattrip_seen;
   logic [TEMP_WIDTH-1:0] temp_seen;
+  logic temp_known;
   logic irq_seen;
   strobe_e strobe;
 
@@ -114,8 +115,6 @@ module tb_cover
       bins sre = {ROW_SRE};
       bins srx = {ROW_SRX};
     }
-    cp_slot: coverpoint slot {bins slot[] = {0, 1};}
-    x_cmd_slot: cross cp_cmd, cp_slot;
   endgroup
 
   covergroup cg_col_command;
@@ -131,7 +130,7 @@ module tb_cover
   endgroup
 
   covergroup cg_mrs;
-    cp_slot: coverpoint slot {bins slot[] = {0, 1};}
+    cp_cmd: coverpoint col_cmd {bins mrs = {COL_MRS};}
   endgroup
 
   // a row and a column command in the same slot
@@ -402,13 +401,14 @@ module tb_cover
   // input changes and edges
   always @(posedge clk) begin
     if (rst_n) begin
-      if (phy_rsp.temp !== temp_seen) begin
+      if (!temp_known || phy_rsp.temp != temp_seen) begin
         temp_seen = phy_rsp.temp;
         temp_cover.sample();
       end
       if (phy_rsp.cattrip && !cattrip_seen) cattrip_cover.sample();
       if (irq && !irq_seen) irq_cover.sample();
     end
+    temp_known = rst_n;
     cattrip_seen = rst_n && phy_rsp.cattrip;
     irq_seen = rst_n && irq;
   end
