@@ -25,7 +25,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module thb_syn_top
 
 all: ci
 
-ci: lint elab test mutants
+ci: lint elab test mutants coverage
 
 lint: lint-verilator lint-slang
 
