@@ -1,0 +1,165 @@
+Taupe-HBMC verification
+=======================
+
+The controller is verified at the ports of ``thb_top`` in the top-level
+testbench (``dv/tb``) and, for the timing engine and the ECC codec, in unit
+benches (``dv/unit``). The testbench drives AXI and APB traffic, answers the
+PHY with a device model that stores data and returns reads after RL, and checks
+every command against the timing rules and every response against a reference
+model. The tests are listed in ``dv/tests.txt`` and run in the simulator by
+``make test``. Each test prints ``TEST PASSED`` when every check passed and at
+least one check ran. A test that fails for a known reason is listed in
+``dv/known_issues.txt``.
+
+Three measures tell how much of the design the tests reach: the cover points
+of the test plan, line and branch coverage of the RTL, and mutants.
+
+Cover points
+------------
+
+The cover points are covergroups in ``dv/tb/tb_cover.sv``, which is
+instantiated in the testbench and samples only the ports of ``thb_top``. A
+point is named ``covergroup.coverpoint.bin`` in the reports, and a cross bin
+joins its coverpoint bins with ``_x_``. Every bin must be hit at least once over
+the coverage runs, unless it is listed with a reason in
+``dv/coverage/cover_waivers.txt``.
+
+PHY commands are sampled once per slot, so a cycle with commands in both slots
+counts twice. The pseudo-channel of a row command is that of its ``pc`` field.
+
+==========================================  ================================================================
+point                                       hit when
+==========================================  ================================================================
+cg_row_command.x_cmd_pc_slot                ACT, PRE, PREA, REFSB and REF, each on both pseudo-channels and
+                                            in both slots
+cg_power_command.cp_cmd                     PDE, PDX, SRE and SRX
+cg_col_command.x_cmd_pc_slot                RD, RDA, WR and WRA, each on both pseudo-channels and in both
+                                            slots
+cg_mrs.cp_cmd                               an MRS
+cg_slot_share.x_row_col                     a row command (ACT, PRE or PREA, REF or REFSB) and a read or a
+                                            write in the same slot
+cg_cycle.x_act_pre_col                      every combination of ACT, precharge and column command present or
+                                            absent in one cycle while CKE is high
+cg_cycle.cp_ref_col                         a refresh and a column command in one cycle
+cg_cycle.cp_row_pair                        two row commands in one cycle, by kind of slot 0 and slot 1
+cg_cycle.cp_col_pair                        two column commands in one cycle, read or write in each slot
+cg_read_data.x_pattern_pc                   read data valid in slot 0 only, slot 1 only and both slots, per
+                                            pseudo-channel
+cg_write_data.x_pattern_pc                  the same for write data
+cg_parity.x_kind_pc                         each of ``par_ca``, ``par_wd`` and ``par_rd`` high, per
+                                            pseudo-channel
+cg_temp.cp_code                             each TEMP code, sampled when the code changes
+cg_cattrip.cp_state                         ``cattrip`` rising while the device is in reset or init (CKE not
+                                            yet raised), active, in power-down and in self-refresh
+cg_ar, cg_aw                                burst type (FIXED, INCR, WRAP) crossed with every size from 1 to
+                                            64 bytes, the lengths 1, 2, 4, 8, 16, 256, the other short
+                                            lengths and 17 to 255 beats, and an exclusive access
+cg_w_strobe.cp_strobe                       a W beat with no strobe, some strobes and all strobes set
+cg_b.cp_resp, cg_r.cp_resp                  OKAY, SLVERR and DECERR on B and on R
+cg_back_pressure                            valid held against low ready on each of AW, W and AR, and
+                                            BVALID and RVALID held against low BREADY and RREADY
+cg_apb.x_write_error                        reads and writes answered with and without ``PSLVERR``
+cg_irq.cp_rise                              ``irq`` rising
+==========================================  ================================================================
+
+The channel state of ``cg_cattrip`` is taken from the pins. It is in reset
+while ``dram_rst_n`` is low and in init until CKE first rises. After that a PDE
+or SRE moves it to power-down or self-refresh, and a PDX or SRX back to active.
+
+Line and branch coverage
+------------------------
+
+``make coverage`` builds the top-level testbench in Verilator with line
+coverage and the covergroups (``--coverage-line --coverage-user``), runs the
+tests of ``dv/coverage/tests.txt`` and merges their data. The builds are listed
+in ``dv/coverage/builds.txt``: the default parameters and the two parameter
+ends, one build with every parameter at its low end and one with every
+parameter at its high end. Each build is made once and all of its tests run
+from its binary, ``JOBS`` at a time (``nproc`` by default).
+
+The figures are those of ``verilator_coverage --report summary`` on the merged
+data. Lines and branches are counted per instance and per parameter set, so a
+line of a unit that is instantiated once per pseudo-channel counts twice. The
+testbench, the macro models and the simulation-only timing reference are left
+out when the builds are made, as is every range of ``dv/coverage/exclusions.txt``.
+Each exclusion gives its reason and a word that must still stand on the first
+line of its range, so that an exclusion whose line has moved fails.
+
+``make coverage`` passes when lines and branches both reach 90% and every
+cover point is hit or waived. It fails when a tool is missing, a build or a
+test fails (unless the test is a known issue), or a figure cannot be read.
+
+Mutants
+-------
+
+A mutant is a copy of the RTL with one line changed. ``dv/mutants/table.tsv``
+holds the rows, each with its file, the line it was drawn at, the old and the
+new text and the test that should catch it. ``dv/mutants/draw.py`` draws rows
+from the RTL with a fixed seed and only appends to the table. A row is applied
+by finding its old text in its file, taking the match nearest to the drawn line,
+so that a row survives edits that move its line.
+
+``make mutants`` runs every row's test on its own copy, ``JOBS`` at a time, and
+gives each row one verdict.
+
+=========  =========================================================================
+verdict    meaning
+=========  =========================================================================
+KILLED     the test failed while running
+SURVIVED   the test passed
+TIMEOUT    the test ran past 900 seconds
+NOBUILD    the copy did not compile or the test failed before running
+GONE       the old text is no longer in the file
+AMBIGUOUS  two matches of the old text are equally near the drawn line
+=========  =========================================================================
+
+A row that is GONE, AMBIGUOUS or NOBUILD fails the run and is then taken out
+of the table. No row leaves the table for another reason.
+
+A surviving row passes in one of three ways. A row of
+``dv/mutants/equivalent.txt`` is proved equivalent in the same run. The
+mutated module is compared from a reset with the original module by the
+equivalence checker, at the default parameters, and every value that an
+out-of-range read of the mutant can return is allowed, so the proof covers
+them all. Assertions are not part of the comparison. A proof that does not
+finish fails. At most two rows may be waived in ``dv/mutants/waived.txt``, each
+with its reason. A row of ``dv/mutants/survivors.txt`` is a known survivor that
+waits for a test. Every other survivor fails the run.
+
+Results
+-------
+
+The wall times were measured with ``JOBS=2`` on a machine of 8 cores whose
+load average stayed between 50 and 85 from other jobs, so they are upper bounds
+for a machine of 2 idle cores. Nearly all of the coverage time is the C++
+compile of the three builds.
+
+=============================  ===================================================  ==================
+figure                         measured                                             make target
+=============================  ===================================================  ==================
+line coverage                  98.2% (950 of 967)                                   ``make coverage``
+branch coverage                93.6% (1,190 of 1,272)                               ``make coverage``
+cover points                   235 of 242 hit, 7 waived                             ``make coverage``
+coverage wall time             2,314 s (builds 2,273 s, runs 41 s)                  ``make coverage``
+mutants                        19 killed, 6 proved equivalent, 5 known survivors    ``make mutants``
+                               of 30
+mutant wall time               1,600 s                                              ``make mutants``
+=============================  ===================================================  ==================
+
+Open items
+----------
+
+The known survivors m06, m14, m15, m18 and m26 wait for tests of the age cap,
+of a PRE against a column command of the same bank, of the fairness of the
+pseudo-channel turns and of the oldest-first order.
+
+No test reaches these paths of the RTL:
+
+* A power-down entry withdrawn before the PDE issues, by a request or by a
+  rising refresh debt.
+* A self-refresh entry abandoned during the close or the refresh flush, by a
+  request, by an urgent refresh or by clearing ``SR_REQ``.
+* CATTRIP before init is done.
+* An init sequence with no ``MR_EN`` bit set.
+* An APB access to an address that is not 4-byte aligned.
+* A write-data parity report with no command/address report in the same cycle.
