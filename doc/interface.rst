@@ -289,6 +289,16 @@ outstanding is dropped, counted in ``PHY_ERR`` and raises the PHY_ERR interrupt.
 In ECC mode the DM bits of read data carry the stored check bits, and in
 non-ECC mode they are ignored.
 
+The controller holds the tags of at most 32 outstanding reads per
+pseudo-channel and issues a read only while its pseudo-channel has a free tag.
+A read issued in slot s of cycle n holds its tag from cycle n + 1 through the
+cycle after the one whose ``rdata`` carries its slot word 1, which is
+floor((RL + s + 3)/2) + 1 cycles. Reads therefore issue at the full rate of one
+per cycle on each pseudo-channel for every RL up to 57. For a larger RL a
+pseudo-channel issues at most 32 reads in any floor((RL + 3)/2) + 2 consecutive
+cycles, for example 32 in 131 cycles at RL = 255, and the data returned stays
+correct.
+
 Status and reports
 ~~~~~~~~~~~~~~~~~~
 
@@ -389,6 +399,33 @@ at least 2, any two related commands are never placed in slot 0 and slot 1 of
 one cycle, and the same holds across the boundary between slot 1 of one cycle
 and slot 0 of the next.
 
+Pseudo-channel turns
+~~~~~~~~~~~~~~~~~~~~
+
+When the commands of both pseudo-channels could take the same slot, the
+pseudo-channel that holds the turn of that bus is placed first. Each bus has
+its own turn, and both start at PC0 after reset. A pseudo-channel takes the
+turn when its scheduler offered a command that the rules allowed in a slot of
+the cycle and that was not placed, while a command of the other pseudo-channel
+was placed. On the row bus only ACTs count for this, and on the column bus RD,
+RDA, WR and WRA. A read that waits for a free tag (see `Read data`_) counts as
+not offered. The turns bound the difference between the pseudo-channels as
+follows, counted on ``phy_req`` over any window of consecutive cycles in which
+refresh is disabled, no init or power command is placed and the stated
+condition holds in every cycle:
+
+=========================================================  ===============================================
+condition in every cycle of the window                     bound
+=========================================================  ===============================================
+each scheduler offers a RD, RDA, WR or WRA that the rules  the numbers of RD, RDA, WR and WRA of PC0 and
+allow in at least one slot of the cycle                    of PC1 differ by at most 1
+each scheduler offers an ACT that the rules allow in at    the numbers of ACTs of PC0 and of PC1 differ by
+least one slot of the cycle                                at most 1
+=========================================================  ===============================================
+
+Under the ACT condition exactly one ACT is placed in every cycle, and the
+pseudo-channels alternate.
+
 Refresh
 -------
 
@@ -409,15 +446,37 @@ refresh in progress, so software that clears it takes over the refresh
 obligation until it is set again.
 
 The controller issues a refresh to an idle pseudo-channel (REF) or an idle bank
-(REFSB) while the debt is positive. It may issue refreshes early while the debt
-is above ``-PULL_IN``. When the debt reaches ``POSTPONE``, the refresh becomes
-urgent. No new ACT and no first column command of a new line is then issued to
+(REFSB) while the debt is positive. A bank is idle when it is closed and, while
+the pseudo-channel holds requests, has stayed closed for at least 15 cycles,
+because a bank that has just been precharged is usually about to be activated.
+A pseudo-channel is idle when all its banks are. The controller may issue
+refreshes early while the debt is above ``-PULL_IN``. When the debt reaches
+``POSTPONE``, the refresh becomes urgent. No new ACT and no first column command of a new line is then issued to
 the banks concerned, although a line whose first column command has issued
 completes. The banks are closed and the refresh is issued. Every urgent refresh issues before
 the next interval ends, so the debt always stays within
 ``-PULL_IN <= debt <= POSTPONE``. In per-bank mode every bank of a
 pseudo-channel is refreshed once in each round of NUM_BANKS REFSB commands
 before any bank is refreshed again. The order within a round is free.
+
+A refresh that issues while the debt is at or below zero is a pull-in. Pull-ins
+give way to requests. A request arrives for its pseudo-channel in its entry
+cycle E (see `Selection order`_), which for a lone request is the second cycle
+after the AR handshake of a read and the first cycle after the W handshake of a
+write. The pseudo-channel holds the request from its arrival until the
+request's last column command has issued.
+
+* A pull-in starts only while its pseudo-channel holds no request.
+* A pull-in whose REF or REFSB has not issued when a request arrives for its
+  pseudo-channel is withdrawn, together with its PRE or PREA if that has not
+  issued either, and its banks are released at once. Its REF, REFSB, PRE or
+  PREA can still appear on ``phy_req`` up to the second cycle after the
+  arrival, and none appears later while the pseudo-channel holds a request.
+
+A refresh that is due (positive debt) is never withdrawn. It still starts while
+the pseudo-channel holds requests, as long as the banks it refreshes are idle,
+and at urgency as described above. A withdrawn pull-in lowers no debt,
+so the limits above are not affected.
 
 An urgent pseudo-channel's close and refresh go ahead of any refresh work of
 the other pseudo-channel that is not urgent, and two urgent pseudo-channels
@@ -605,6 +664,113 @@ A read that is forwarded returns the data of the write it follows, even if
 that write's data has not yet reached the DRAM. A line's column commands issue
 on consecutive column turns of its pseudo-channel, with no command of another
 request between them.
+
+Selection order
+~~~~~~~~~~~~~~~
+
+Each pseudo-channel is scheduled on its own, and the rules in this section
+compare requests of one pseudo-channel. A request is one line: one line of a
+read burst, or one W beat with a strobe set. A forwarded read is not a request
+here.
+
+A request enters the scheduler in its entry cycle E. Reads of a pseudo-channel
+enter in AR handshake order, the lines of a burst in beat order, and writes
+enter in W handshake order. An AXI port sees the entry cycle only within
+bounds: a read line enters at least 2 cycles after its AR handshake and a write
+at least 1 cycle after its W handshake, later when its path is backed up.
+Request A is older than request B when A entered in an earlier cycle, or in the
+same cycle as a read with B a write. Between two reads, and between two writes,
+the handshake order therefore decides. Between a read and a write it is known
+at the ports only when both paths are idle, as in a directed test.
+
+Column commands to open rows are chosen oldest first. For reads this is
+observable as follows. A read is ready in cycle t when all of these hold:
+
+* Its row is open in its bank, given the commands carried on ``phy_req`` up to
+  and including cycle t, and the ACT that opened it was carried at least tRCD
+  slots earlier.
+* Every earlier request to its line has issued its last column command.
+* No refresh of its pseudo-channel is urgent.
+* Its bank is not owned by an older aged request (see `Age cap`_).
+
+Let A be older than B, both reads of one pseudo-channel. If A is ready in every
+cycle from t - P to t and the first column command of B is carried in cycle t,
+then the first column command of A was carried in an earlier cycle, with
+
+P = 6 + ceil(max(tRCD, tRTW, WL + 2 + tWTR) / 2) cycles
+
+(13 cycles with the reference timing set). P covers the selection pipeline and
+the longest time a chosen column command waits in its candidate register for
+the timing rules. Writes are loaded into the staging registers oldest first,
+among the writes whose earlier requests to the line have all issued, and the
+writes that hold a staging register issue oldest first among those that are
+ready. The read and write modes decide between reads and writes.
+
+Row commands serve the oldest requests. The ACT is offered for the oldest
+request whose bank is closed and whose bank rules (tRP, tRC and the refresh
+times) allow an ACT within two cycles, and it opens that request's row. The
+offer is kept while only tRRD, tRREFD, tFAW or the row bus hold it back, so it
+issues in the first slot the rules allow. The PRE is offered for the oldest
+request whose bank is open to another row, when no ready request hits that row
+and no column command to the bank has been chosen. For two reads A older than
+B that need ACTs, if A's bank has allowed an ACT by its bank rules in every
+cycle from t - P - ceil(tFAW / 2) to t and B's ACT is carried in cycle t, then
+an ACT to A's bank was carried in an earlier cycle of that window, unless A's
+bank is owned by an older aged request.
+
+The following are free: the order between reads and writes within the mode
+rules, the order between the two pseudo-channels, the placement of a row and
+a column command in a slot, the order of a PRE against an ACT of another bank
+and the choice of auto-precharge within the page policy.
+
+Age cap
+~~~~~~~
+
+A request is aged from cycle E + ``AGE_CAP``. Every request ages at the same
+rate, so the aged requests are always the oldest ones, and a bank that holds an
+aged request has an aged request as its oldest. That oldest request owns the
+bank. Until it has issued its last column command, no other request of the
+pseudo-channel issues an ACT, a PRE or a first column command to the bank. Two
+kinds of command are exempt:
+
+* The second column command of a line whose first command has issued. It
+  always follows on the next column turn.
+* The commands of a write that holds a staging register. A write is loaded
+  into a staging register only while no older aged request owns its bank, so
+  the exempt writes are those loaded before the bank was owned. They are at
+  most one per staging register of the pseudo-channel (two), and each entered
+  before cycle E + ``AGE_CAP`` + 8 of the owner.
+
+When the owner has issued its last column command, the next oldest request of
+the bank owns it if it is aged. Apart from the exempt writes, an ACT to an
+owned bank therefore opens the owner's row, and a PRE to it closes a row that
+the owner does not hit. The rule holds for every command carried on
+``phy_req`` from cycle E + ``AGE_CAP`` + 8 of the owner on, and assumes that
+``AGE_CAP`` is not changed while the owner waits. The PRE, PREA and refresh
+commands of the refresh manager are not bound by it.
+
+Aged requests in different banks do not order each other, but the mode follows
+the oldest aged request (see `Other resources`_). An aged request that is the
+oldest of its pseudo-channel issues its first column command within a bound.
+Let R become aged in cycle a while every request of its pseudo-channel that
+entered before it has issued its last column command, with ``CTRL.REF_EN`` at
+0. The first column command of R is then carried on ``phy_req`` no later than
+cycle a + L, with
+
+=====================================  ===================================================
+request                                L in cycles
+=====================================  ===================================================
+read                                   16 + ceil((X + 2Y + tRP + tRCD + 2 tFAW) / 2)
+write                                  the read bound + 16 + ceil((2Y + tRP + tRCD + tFAW
+                                       + RL + WL) / 2)
+=====================================  ===================================================
+
+where X = max(tRTW, WL + 2 + tWTR) is the turn of the column bus and
+Y = max(tRAS, tCCD + max(tRTP, WL + 2 + tWR)) the time to close a bank. With the
+reference timing set the bounds are 83 cycles for a read and 160 for a write.
+The write term covers the staging registers held by younger writes and, in ECC
+mode, their RMW reads. With refresh enabled, each REF or REFSB of the
+pseudo-channel in the interval adds U slots (see `Refresh`_).
 
 Other resources
 ~~~~~~~~~~~~~~~
@@ -855,7 +1021,7 @@ Scheduler
 register  bits    field     reset  meaning
 ========  ======  ========  =====  ===============================================================
 SCHED0    1:0     PAGE      0      page policy (0 open, 1 closed, 2 adaptive, 3 acts as open)
-SCHED0    31:16   AGE_CAP   256    age in cycles past which a request is aged
+SCHED0    31:16   AGE_CAP   256    age in cycles at which a request is aged (see `Age cap`_)
 SCHED1    6:0     WR_HIGH   12     write queue level that enters write mode
 SCHED1    14:8    WR_LOW    4      write queue level that may leave write mode
 SCHED1    21:16   WDB_HIGH  24     write data buffer level that enters write mode
@@ -982,16 +1148,36 @@ The streaming figure is also reported in all-bank mode, and the idle latency
 to a closed bank, which adds ceil(tRCD/2) cycles, is reported beside the
 open-row figure.
 
-A lone write to a closed bank, with no other traffic and no refresh due or
-running, reaches the PHY within these bounds, counted from the W handshake of
-its beat to the cycle in which ``phy_req`` carries the WR:
+Write streaming is reported beside the read figure. It is measured like the
+streaming target, with INCR writes of full sequential lines over both
+pseudo-channels, in non-ECC mode or in ECC mode with every strobe set, and
+``wdata`` slots in place of read data slots. The write path sustains a WR in
+every cycle on each pseudo-channel for WL up to 12 in either mode, with the
+reference values of the other timings. A larger WL lowers the write rate and
+leaves the data correct.
 
-=====================================  ===============================
-write                                  bound
-=====================================  ===============================
-full line                              ceil(tRCD/2) + 12 cycles
-partial, ECC mode (RMW read first)     ceil((RL + tRCD)/2) + 20 cycles
-=====================================  ===============================
+A lone write to a closed bank with no other traffic reaches the PHY within the
+bounds below, counted from the W handshake of its beat to the cycle in which
+``phy_req`` carries the WR. Without refresh the bound holds when no refresh is
+due or running. With refresh enabled it holds when the debt of the write's
+pseudo-channel is at or below zero from the W handshake until the WR, so the
+refresh is neither due nor urgent. The write then waits at most for one pull-in
+that was already on the bus. F is tRFC in all-bank mode and tRFCSB in per-bank
+mode.
+
+=====================================  ===============================  ===================================
+write                                  no refresh due or running        refresh enabled, debt at most zero
+=====================================  ===============================  ===================================
+full line                              ceil(tRCD/2) + 12 cycles         ceil((F + tRCD)/2) + 12 cycles
+partial, ECC mode (RMW read first)     ceil((RL + tRCD)/2) + 20 cycles  ceil((F + RL + tRCD)/2) + 20 cycles
+=====================================  ===============================  ===================================
+
+A lone read to a closed bank under the same refresh conditions gives its first
+RVALID within ceil((F + RL + tRCD)/2) + 10 cycles of its AR handshake. With the
+reference timing set these bounds are 167, 183 and 173 cycles in all-bank mode
+and 86, 102 and 92 cycles in per-bank mode. A positive debt is outside these
+bounds, because due refreshes to idle banks can go ahead of the request, one
+F each, until the debt is back at zero.
 
 Model checking
 --------------
