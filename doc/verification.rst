@@ -141,16 +141,21 @@ line coverage                  98.2% (950 of 967)                               
 branch coverage                93.6% (1,190 of 1,272)                               ``make coverage``
 cover points                   235 of 242 hit, 7 waived                             ``make coverage``
 coverage wall time             2,314 s (builds 2,273 s, runs 41 s)                  ``make coverage``
-mutants                        19 killed, 6 proved equivalent, 5 known survivors    ``make mutants``
-                               of 30
-mutant wall time               1,600 s                                              ``make mutants``
+mutants                        20 killed, 6 proved equivalent, 3 known survivors    ``make mutants``
+                               of 29
+mutant wall time               1,600 s for 30 rows                                  ``make mutants``
 =============================  ===================================================  ==================
+
+The coverage figures and the timed mutant run were taken on the RTL of commit
+8f75890. On the RTL of commit 6c16e48 the rows m06 to m33 that survived there
+were run again (m06 had left the table, because its line is gone), with m14
+and m33 killed, the six proofs passed and m15, m18 and m26 surviving. The 18
+rows killed earlier and the coverage were not run again on that RTL.
 
 Open items
 ----------
 
-The known survivors m06, m14, m15, m18 and m26 wait for tests of the age cap,
-of a PRE against a column command of the same bank, of the fairness of the
+The known survivors m15, m18 and m26 wait for tests of the fairness of the
 pseudo-channel turns and of the oldest-first order.
 
 No test reaches these paths of the RTL:
