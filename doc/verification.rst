@@ -148,10 +148,10 @@ mutant wall time               1,600 s for 30 rows                              
 
 The coverage figures and the timed mutant run were taken on the RTL of commit
 8f75890. On the RTL of commit 6c16e48, m06 left the table because its line is
-gone, and eleven rows were run again (m13 to m18, m21, m23, m26, m27, m30 and
-m33). Of these m14 and m33 were killed, the six proofs passed, and m15, m18 and
-m26 survived. The other 18 rows and the coverage were not run again on that
-RTL.
+gone, and eleven rows were run again (m13, m14, m15, m16, m18, m21, m23, m26,
+m27, m30 and m33). Of these m14 and m33 were killed, the six proofs passed,
+and m15, m18 and m26 survived. The other 18 rows and the coverage were not run
+again on that RTL.
 
 Open items
 ----------
