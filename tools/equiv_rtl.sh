@@ -40,6 +40,8 @@ mapfile -t reference_files < <(grep -vE '^\s*(#|//|$)' "$reference")
 mapfile -t candidate_files < <(grep -vE '^\s*(#|//|$)' "$candidate")
 gatesyn ref --top "$top" --ignore-assertions -o "$name/ref.v" --findings "$name/ref.findings" \
   "${reference_files[@]}" > "$name/ref.log" 2>&1 || { tail -5 "$name/ref.log"; exit 5; }
+gatesyn ref --top "$top" --ignore-assertions -o "$name/own.v" --findings "$name/own.findings" \
+  "${candidate_files[@]}" > "$name/own.log" 2>&1 || { tail -5 "$name/own.log"; exit 5; }
 gatesyn --top "$top" "${libs[@]}" --same-polarity --threads 1 -o "$name/net.v" \
   "${candidate_files[@]}" > "$name/synth.log" 2>&1 || { tail -5 "$name/synth.log"; exit 5; }
 
@@ -52,9 +54,13 @@ reset_cycles: 1
 clock: ['clk']"
 fi
 
-cat > "$name/job.yaml" <<JOB
+# The netlist is proved against the candidate's own reference too, since the synthesis self-check
+# of a large module may only simulate part of the logic.
+check() {
+  local golden=$1 job=$2
+  cat > "$name/$job.yaml" <<JOB
 input_paths:
-  - ['$name/ref.v', '$name/ref.v.boxes']
+  - ['$name/$golden.v', '$name/$golden.v.boxes']
   - ['$name/net.v']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
@@ -63,10 +69,14 @@ $sequential
 golden_x: free
 coarse_cells: true
 budget_wall_s: ${EQUIV_WALL:-600}
-report_json: '$name/report.json'
-log_file: '$name/eqcheck.log'
+report_json: '$name/$job.json'
+log_file: '$name/$job.log'
 JOB
-eqcheck --config "$name/job.yaml" > "$name/run.log" 2>&1
-status=$?
-grep -m 1 'Verdict:' "$name/eqcheck.log" | sed 's/.*Verdict: //'
-exit $status
+  eqcheck --config "$name/$job.yaml" > "$name/$job.out" 2>&1
+  local status=$?
+  echo "$job: $(grep -m 1 'Verdict:' "$name/$job.log" | sed 's/.*Verdict: //')"
+  return $status
+}
+
+check own original || exit $?
+check ref mutant
