@@ -118,10 +118,10 @@ of the table. No row leaves the table for another reason.
 
 A surviving row passes in one of three ways. A row of
 ``dv/mutants/equivalent.txt`` is proved equivalent in the same run. The
-mutated module is compared from a reset with the original module by the
-equivalence checker, at the default parameters, and every value that an
-out-of-range read of the mutant can return is allowed, so the proof covers
-them all. Assertions are not part of the comparison. A proof that does not
+original module is synthesized at the default parameters, and the equivalence
+checker proves its netlist equal from a reset both to the original module and
+to the mutated one. An x of the mutant, such as an out-of-range read, may hold
+any value in that proof, so the proof covers every value it can take. Assertions are not part of the comparison. A proof that does not
 finish fails. At most two rows may be waived in ``dv/mutants/waived.txt``, each
 with its reason. A row of ``dv/mutants/survivors.txt`` is a known survivor that
 waits for a test. Every other survivor fails the run.
