@@ -27,7 +27,8 @@ cover: mode cover
 cover: depth 14
 prove: mode prove
 prove: depth 8
-timeout 600
+# fe_bmc took 528 s on an otherwise idle machine, so this job gets more room than the others
+timeout 900
 
 [engines]
 smtbmc bitwuzla
