@@ -419,7 +419,8 @@ signal                    direction          meaning
 stg_load[p]               scheduler out      one-cycle pulse that loads staging register ``stage`` from WDB slot
                                              ``wdb``, with the atoms to write and the merge atoms
 stg_idle[p][k]            command path out   register k holds nothing. Low from the cycle after its load
-                                             until its last write data has been sent.
+                                             until its last write data has been sent and the release
+                                             of its WDB slot has been taken.
 stg_ready[p][k]           command path out   register k holds merged, encoded data. High until its last
                                              column command issues.
 wdb_rd_valid, _slot       command path out   read request on the shared WDB port
