@@ -284,14 +284,14 @@ module thb_cmd_stage
   end
 
   // stage control
-  // A stage stays busy until the WDB port has taken its release, because the releases of all
-  // stages share one port and a short reuse could otherwise overwrite one that still waits.
+  // A stage stays busy until the WDB port takes its release, because the releases of all stages
+  // share one port and a short reuse could otherwise overwrite one that still waits.
   logic [STAGES_PER_PC-1:0] stage_done;
 
   always_comb begin
     for (int unsigned k = 0; k < STAGES_PER_PC; k++) begin
       stage_done[k] = send_pop && head.last && head.stage == STAGE_IDX_WIDTH'(k);
-      idle[k] = !held[k] && !release_pending[k];
+      idle[k] = !held[k] && (!release_pending[k] || release_take[k]);
       ready[k] = held[k] && filled[k] && merge_wait[k] == '0 && !last_issued[k] &&
           (!ecc_enable || (encoded[k] & atoms[k]) == atoms[k]);
     end
