@@ -72,10 +72,12 @@ Line and branch coverage
 ``make coverage`` builds the top-level testbench in Verilator with line
 coverage and the covergroups (``--coverage-line --coverage-user``), runs the
 tests of ``dv/coverage/tests.txt`` and merges their data. The builds are listed
-in ``dv/coverage/builds.txt``: the default parameters and the two parameter
-ends, one build with every parameter at its low end and one with every
-parameter at its high end. Each build is made once and all of its tests run
-from its binary, ``JOBS`` at a time (``nproc`` by default).
+in ``dv/coverage/builds.txt``: the default parameters and one build with every
+parameter at its low end. The build with every parameter at its high end is
+left out, because its C++ compile alone took over 15 minutes, which does not fit
+the time of a CI run. That end is built and run by ``make lint`` and
+``make test``. Each build is made once and all of its tests run from its
+binary, ``JOBS`` at a time (``nproc`` by default).
 
 The figures are those of ``verilator_coverage --report summary`` on the merged
 data. Lines and branches are counted per instance and per parameter set, so a
