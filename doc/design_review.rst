@@ -5,8 +5,11 @@ Each row below is a case that failed on an earlier form of the architecture,
 with the change that fixed it and the tests or runs that cover it. Rows DR-11
 to DR-14 settle cases that the architecture left open, and rows DR-15 to DR-18
 come from the Murphi models, whose counterexamples are described in the
-interface specification, section Model checking. Test names are top-level
-tests of the testbench unless the row says otherwise.
+interface specification, section Model checking. Rows DR-19 to DR-26 come from
+the review of this revision's changes (the exact age cap, twelve staging lines,
+withdrawn pull-ins, the bus turns and the response time) and are open: they were
+found after the RTL of the revision was built, and no fix or test exists yet.
+Test names are top-level tests of the testbench unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -191,3 +194,68 @@ tests of the testbench unless the row says otherwise.
        that both rules are needed.
      - pipe.m, ``test_dr18_back_to_back_picks`` (row-hit reads issuing every
        cycle, each line request issued exactly once)
+   * - DR-19
+     - Writes to row X of a bank take all twelve staging lines while a younger
+       unstaged write U hits the open row Y. The PRE to X waits because a
+       waiting request (U) hits Y, U waits for a staging line, and the lines
+       are freed only by sending data.
+     - deadlock
+     - Open. Proposed: count a write in the PRE hit test only if it holds a
+       staging line, and never count a request blocked by the age cap.
+     - not yet
+   * - DR-20
+     - An aged read O owns a bank open to row X while younger reads that hit X
+       keep arriving. They are blocked by the owner, but the architecture
+       offers the PRE only when no waiting request hits X, so O never gets its
+       PRE.
+     - deadlock
+     - Open. The interface specification counts only ready requests, which
+       would avoid it. The architecture text and the RTL must be checked
+       against that rule.
+     - not yet
+   * - DR-21
+     - A lone aged write W forces write mode while an aged read waits. The mode
+       is held until W and a batch of 4 column commands have issued, but no
+       other write or RMW read exists, so the batch never completes.
+     - deadlock
+     - Open. Proposed: end the hold once the target has issued and no unblocked
+       request of the held mode can issue.
+     - not yet
+   * - DR-22
+     - A stored ROB line waits while a stream of younger single-beat reads of
+       other IDs keeps the R register busy through the bypass, so the response-
+       time bound of the AXI port does not hold.
+     - target missed
+     - Open. Proposed: pick the R beat oldest first in AR order among ready
+       lines.
+     - not yet
+   * - DR-23
+     - In per-bank mode a REFSB to the aged request's own bank delays its ACT
+       by tRFCSB, which the U term of the age-cap bound L does not contain.
+     - target missed
+     - Open. Proposed: charge U - tRREFD + tRFCSB for a REFSB to the request's
+       own bank.
+     - not yet
+   * - DR-24
+     - A pull-in PREA that starts in the cycle of an AR handshake of a row hit
+       still reaches the PHY, closes the row and pushes the read past the idle
+       latency target.
+     - target missed
+     - Open. Proposed: let a pull-in take only banks that are already closed.
+     - not yet
+   * - DR-25
+     - A scheduler PRE placed in the only free row slot of a cycle, while both
+       pseudo-channels offer an allowed ACT, lets one pseudo-channel fall two
+       ACTs behind, against the bound of the pseudo-channel turns.
+     - spec contradiction
+     - Open. Proposed: the turn holder's ACT goes ahead of a scheduler PRE in a
+       contested slot.
+     - not yet
+   * - DR-26
+     - The age cap exempted at most one write per staging register and counted
+       two registers; the design has twelve.
+     - spec contradiction
+     - The count in the interface specification now reads twelve. The write
+       term of L was worked through for twelve holders and held, but its
+       derivation is not restated.
+     - not yet

@@ -759,7 +759,7 @@ kinds of command are exempt:
 * The commands of a write that holds a staging register. A write is loaded
   into a staging register only while no older aged request owns its bank, so
   the exempt writes are those loaded before the bank was owned. They are at
-  most one per staging register of the pseudo-channel (two), and each entered
+  most one per staging register of the pseudo-channel (twelve), and each entered
   before cycle E + ``AGE_CAP`` + 8 of the owner.
 
 When the owner has issued its last column command, the next oldest request of
