@@ -131,43 +131,30 @@ waits for a test. Every other survivor fails the run.
 Results
 -------
 
-The wall times were measured with ``JOBS=2`` on a machine of 8 cores whose
-load average stayed between 50 and 85 from other jobs, so they are upper bounds
-for a machine of 2 idle cores. Nearly all of the coverage time is the C++
-compile of the three builds.
+The figures below come from one run of each target on a machine of 8 cores,
+with ``JOBS=8``, while other work used part of the machine.
 
 =============================  ===================================================  ==================
 figure                         measured                                             make target
 =============================  ===================================================  ==================
-line coverage                  98.2% (950 of 967)                                   ``make coverage``
-branch coverage                93.6% (1,190 of 1,272)                               ``make coverage``
+line coverage                  99.3% (913 of 919)                                   ``make coverage``
+branch coverage                94.3% (1,054 of 1,118)                               ``make coverage``
 cover points                   235 of 242 hit, 7 waived                             ``make coverage``
-coverage wall time             2,314 s (builds 2,273 s, runs 41 s)                  ``make coverage``
-mutants                        20 killed, 6 proved equivalent, 3 known survivors    ``make mutants``
-                               of 29
-mutant wall time               1,600 s for 30 rows                                  ``make mutants``
+coverage wall time             240 s (builds 221 s, runs 19 s)                      ``make coverage``
+mutants                        30 rows, 23 killed, 6 proved equivalent, 1 waived    ``make mutants``
+mutant wall time               221 s                                                ``make mutants``
 =============================  ===================================================  ==================
 
-The coverage figures and the timed mutant run were taken on the RTL of commit
-8f75890. On the RTL of commit 6c16e48, m06 left the table because its line is
-gone, and eleven rows were run again (m13, m14, m15, m16, m18, m21, m23, m26,
-m27, m30 and m33). Of these m14 and m33 were killed, the six proofs passed,
-and m15, m18 and m26 survived. The other 18 rows and the coverage were not run
-again on that RTL.
+Row m06 left the table when its line left the scheduler, and m34 was drawn in
+its place with a second seed. m34 is waived, because it changes the APB setup
+decode only in idle cycles, which a transfer could see only by skipping its
+setup phase.
 
 Open items
 ----------
 
-The known survivors m15, m18 and m26 wait for tests of the fairness of the
-pseudo-channel turns and of the oldest-first order.
-
 No test reaches these paths of the RTL:
 
-* A power-down entry withdrawn before the PDE issues, by a request or by a
-  rising refresh debt.
-* A self-refresh entry abandoned during the close or the refresh flush, by a
-  request, by an urgent refresh or by clearing ``SR_REQ``.
-* CATTRIP before init is done.
 * An init sequence with no ``MR_EN`` bit set.
 * An APB access to an address that is not 4-byte aligned.
 * A write-data parity report with no command/address report in the same cycle.
