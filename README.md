@@ -73,9 +73,9 @@ The figures below are from the reference timing set of `doc/interface.rst` at th
 | ACTs later than the earliest legal slot, tFAW-bound and tRRD-bound patterns | 0 | 0 | `make test` (`test_target_act_earliest`) |
 | idle read latency, open row, AR handshake to first R beat | 16 cycles | at most 18 | `make test` (`test_target_idle_latency`) |
 | the same to a closed bank | 22 cycles | reported only | `make test` (`test_target_idle_latency`) |
-| full-line write streaming, both pseudo-channels, per-bank refresh, non-ECC and ECC | 55.3% and 55.3% | reported only | `make test` (`test_write_streaming`, `test_write_streaming_ecc`) |
+| full-line write streaming, both pseudo-channels, per-bank refresh, non-ECC and ECC | 55.7% and 55.3% | reported only | `make test` (`test_write_streaming`, `test_write_streaming_ecc`) |
 | the same with all-bank refresh, window after the debt can reach its limit | 94.9% | reported only | `make test` (`test_write_streaming`) |
-| two reads to one write, reset watermarks, per-bank refresh | 67.3% | reported only | `make test` (`test_mixed_stream`) |
+| two reads to one write, reset watermarks, per-bank refresh | 75.3% | reported only | `make test` (`test_mixed_stream`) |
 | worst setup slack, slow corner, 2,353 ps, unbuffered netlist | -350 ps (2,441 endpoints, TNS -248,838 ps) | 0 | `make synth` |
 | slack with the synthesis estimate of layout (wires, clock tree, buffers) | -42 ps | 235 ps (10% of the period) | `make synth` |
 | cells, area, registers | 353,395 cells, 54,811 um2, 53,236 registers, 29 register-file macros | | `make synth` |
@@ -114,7 +114,7 @@ Each line is a failing check, a missed target, a weakness found by a probe or a 
   run on the landed RTL. The equivalence of the synthesized netlist ran out of its 60-minute budget, while the routed
   netlist was proved. The reference treats an x of the RTL (a read past the end of an array) as don't-care.
 - Full-line write streaming with per-bank refresh reaches only 55% of the data bus, and the 2:1 read and write mix
-  67% (`make test`), because a REFSB of the bank that the stream opens next holds every staged write of its
+  75% (`make test`), because a REFSB of the bank that the stream opens next holds every staged write of its
   pseudo-channel and the write data buffer fills. With all-bank refresh the same stream reaches 95%.
 - The all-bank streaming figures of reads and writes hold no REF: the refreshes pulled in after init cover the
   window of 4 tREFI. `test_write_streaming` also reports a later window that contains refreshes (95%).
