@@ -81,7 +81,7 @@ The figures below are from the reference timing set of `doc/interface.rst` at th
 | cells, area, registers | 353,395 cells, 54,811 um2, 53,236 registers, 29 register-file macros | | `make synth` |
 | RTL line and branch coverage, Verilator, merged over the default and low-end builds | 99.3% of lines (913 of 919), 94.3% of branches (1,054 of 1,118) | 90% | `make coverage` |
 | test-plan cover points | 235 of 242 hit, 7 waived | every point hit or waived | `make coverage` |
-| formal proofs | 7 of 7 default tasks pass: refresh debt by k-induction (k = 20), timing table bounded at 7 cycles, scheduler at 9, front end at 12, and a cover task for each | every task passes | `make formal` |
+| formal proofs | 8 of 8 default tasks pass: refresh debt by k-induction (k = 20), timing table bounded at 7 cycles, scheduler at 9, front end at 12, and a cover task for each harness | every task passes | `make formal` |
 | mutants | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived (deliberate test bugs on copies of the RTL) | at most two waived | `make mutants` |
 | layout of the whole design, default parameters: cells, area, utilization | 340,885 cells, 47,650 um2, 61.4% | | `make pnr` |
 | setup WNS at the slow (WC) and fast (BC) corners, 2,353 ps | +53.6 ps and +233.4 ps | 0 | `make pnr` |
