@@ -125,29 +125,40 @@ module thb_cmd_path
     end
   end
 
-  thb_slot_data_t [NUM_PC-1:0][    NUM_SLOTS-1:0]                    wdata_next;
-  logic           [NUM_PC-1:0][STAGES_PER_PC-1:0]                    release_pending;
-  logic           [NUM_PC-1:0][STAGES_PER_PC-1:0][WDB_IDX_WIDTH-1:0] release_slot;
-  logic           [NUM_PC-1:0][STAGES_PER_PC-1:0]                    release_take;
-  logic           [NUM_PC-1:0]                                       stage_busy;
-  logic           [NUM_PC-1:0]                                       capture_busy;
+  thb_slot_data_t [         NUM_PC-1:0][    NUM_SLOTS-1:0]                    wdata_next;
+  logic           [         NUM_PC-1:0][STAGES_PER_PC-1:0]                    release_pending;
+  logic           [         NUM_PC-1:0][STAGES_PER_PC-1:0][WDB_IDX_WIDTH-1:0] release_slot;
+  logic           [         NUM_PC-1:0][STAGES_PER_PC-1:0]                    release_take;
+  logic           [         NUM_PC-1:0]                                       stage_busy;
+  logic           [         NUM_PC-1:0]                                       capture_busy;
 
   // WDB read port, shared by the staging registers of both PCs
-  logic [         NUM_PC-1:0][STAGES_PER_PC-1:0]                    fetch_request;
-  logic [         NUM_PC-1:0][STAGES_PER_PC-1:0][WDB_IDX_WIDTH-1:0] fetch_slot;
-  logic [         NUM_PC-1:0][STAGES_PER_PC-1:0]                    fetch_take;
-  logic [  FETCH_SOURCES-1:0]                                       fetch_flat;
-  logic [  FETCH_SOURCES-1:0]                                       release_flat;
-  logic [FETCH_IDX_WIDTH-1:0]                                       fetch_next;
-  logic [FETCH_IDX_WIDTH-1:0]                                       fetch_pointer;
-  logic                                                             fetch_found;
-  logic                                                             fetch_load;
-  logic                                                             request_valid;
-  logic [FETCH_IDX_WIDTH-1:0]                                       request_source;
-  logic [  WDB_IDX_WIDTH-1:0]                                       request_slot;
-  logic                                                             fill_valid;
-  logic [FETCH_IDX_WIDTH-1:0]                                       fill_source;
-  logic [  WDB_IDX_WIDTH-1:0]                                       take_slot;
+  logic           [         NUM_PC-1:0][STAGES_PER_PC-1:0]                    fetch_request;
+  logic           [         NUM_PC-1:0][STAGES_PER_PC-1:0][WDB_IDX_WIDTH-1:0] fetch_slot;
+  logic           [         NUM_PC-1:0][STAGES_PER_PC-1:0]                    fetch_take;
+  logic           [  FETCH_SOURCES-1:0]                                       fetch_flat;
+  logic           [  FETCH_SOURCES-1:0]                                       release_flat;
+  logic           [FETCH_IDX_WIDTH-1:0]                                       fetch_next;
+  logic           [FETCH_IDX_WIDTH-1:0]                                       fetch_pointer;
+  logic                                                                       fetch_found;
+  logic                                                                       fetch_load;
+  logic                                                                       request_valid;
+  logic           [FETCH_IDX_WIDTH-1:0]                                       request_source;
+  logic           [  WDB_IDX_WIDTH-1:0]                                       request_slot;
+  logic                                                                       fill_valid;
+  logic           [FETCH_IDX_WIDTH-1:0]                                       fill_source;
+  logic           [  WDB_IDX_WIDTH-1:0]                                       take_slot;
+
+  // first requesting source at or after the pointer, with a found bit on top
+  function automatic logic [FETCH_IDX_WIDTH:0] round_robin(
+      input logic [FETCH_SOURCES-1:0] flat, input logic [FETCH_IDX_WIDTH-1:0] pointer);
+    round_robin = {1'b0, pointer};
+    for (int offset = FETCH_SOURCES - 1; offset >= 0; offset--) begin
+      logic [FETCH_IDX_WIDTH-1:0] source;
+      source = pointer + FETCH_IDX_WIDTH'(offset);
+      if (flat[source]) round_robin = {1'b1, source};
+    end
+  endfunction
 
   // sources are numbered {pc, stage}, with gaps when the stage count is not a power of two
   always_comb begin
@@ -165,16 +176,7 @@ module thb_cmd_path
 
   // round robin from the pointer
   always_comb begin
-    fetch_found = 1'b0;
-    fetch_next  = fetch_pointer;
-    for (int offset = FETCH_SOURCES - 1; offset >= 0; offset--) begin
-      logic [FETCH_IDX_WIDTH-1:0] source;
-      source = fetch_pointer + FETCH_IDX_WIDTH'(offset);
-      if (fetch_flat[source]) begin
-        fetch_found = 1'b1;
-        fetch_next  = source;
-      end
-    end
+    {fetch_found, fetch_next} = round_robin(fetch_flat, fetch_pointer);
     fetch_take = '0;
     if (fetch_load && fetch_found) begin
       fetch_take[fetch_next>>STAGE_IDX_WIDTH][fetch_next[STAGE_IDX_WIDTH-1:0]] = 1'b1;
@@ -200,8 +202,8 @@ module thb_cmd_path
         request_valid <= fetch_found;
         if (fetch_found) begin
           request_source <= fetch_next;
-          request_slot <= take_slot;
-          fetch_pointer <= fetch_next + 1'b1;
+          request_slot   <= take_slot;
+          fetch_pointer  <= fetch_next + 1'b1;
         end
       end
       fill_valid  <= request_valid && wdb_rd_ready;
@@ -283,16 +285,7 @@ module thb_cmd_path
   logic [  WDB_IDX_WIDTH-1:0] released_slot;
 
   always_comb begin
-    release_found = 1'b0;
-    release_next  = release_pointer;
-    for (int offset = FETCH_SOURCES - 1; offset >= 0; offset--) begin
-      logic [FETCH_IDX_WIDTH-1:0] source;
-      source = release_pointer + FETCH_IDX_WIDTH'(offset);
-      if (release_flat[source]) begin
-        release_found = 1'b1;
-        release_next  = source;
-      end
-    end
+    {release_found, release_next} = round_robin(release_flat, release_pointer);
     release_take = '0;
     if (release_found) begin
       release_take[release_next>>STAGE_IDX_WIDTH][release_next[STAGE_IDX_WIDTH-1:0]] = 1'b1;
