@@ -273,6 +273,12 @@ task run_test(string name);
     "test_oldest_first_reads": test_oldest_first_reads();
     "test_age_cap_order": test_age_cap_order();
     "test_pc_fairness": test_pc_fairness();
+    "test_parity_wd_pc0": test_parity_wd_pc0();
+    "test_temp_sweep": test_temp_sweep();
+    "test_init_no_mrs": test_init_no_mrs();
+    "test_apb_unaligned": test_apb_unaligned();
+    "test_pre_ref_one_cycle": test_pre_ref_one_cycle();
+    "test_act_pre_col_one_cycle": test_act_pre_col_one_cycle();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");
