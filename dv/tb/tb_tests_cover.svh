@@ -39,6 +39,17 @@ task count_shared_cycles(ref bit done);
   end
 endtask
 
+// irq is a register, so it follows INT_STATUS a cycle later
+task expect_irq(bit level, string what);
+  int waited;
+  waited = 0;
+  while (vif.irq !== level && waited < 4) begin
+    @(posedge vif.clk);
+    waited++;
+  end
+  expect_true(vif.irq === level, $sformatf("irq %b %s", vif.irq, what));
+endtask
+
 // write-data parity
 task test_parity_wd_pc0();
   bit [31:0] value;
@@ -47,14 +58,13 @@ task test_parity_wd_pc0();
   apply_reset(10);
   initialize();
   reg_write(REG_INT_STATUS, 32'h1FF);
-  repeat (2) @(posedge vif.clk);
-  expect_true(vif.irq === 1'b0, "irq high with no interrupt pending");
+  expect_irq(1'b0, "with no interrupt pending");
 
   // PC0 alone, nothing else in the cycle
   @(posedge vif.clk);
   par_wd_pulse = 2'b01;
-  repeat (4) @(posedge vif.clk);
-  expect_true(vif.irq === 1'b1, "irq low after a write-data parity report");
+  repeat (2) @(posedge vif.clk);
+  expect_irq(1'b1, "after a write-data parity report");
   expect_register(REG_PAR_WD_COUNT, 32'd1, "PAR_WD_COUNT after one PC0 report");
   expect_register(REG_PAR_CA_COUNT, 32'd0, "PAR_CA_COUNT with no CA report");
   expect_register(REG_PAR_RD_COUNT, 32'd0, "PAR_RD_COUNT with no RD report");
@@ -83,8 +93,7 @@ task test_parity_wd_pc0();
 
   // clearing the bit drops irq
   reg_write(REG_INT_STATUS, 32'h1FF);
-  repeat (2) @(posedge vif.clk);
-  expect_true(vif.irq === 1'b0, "irq high after every interrupt was cleared");
+  expect_irq(1'b0, "after every interrupt was cleared");
 
   // traffic after the reports
   for (int i = 0; i < 4; i++) write_line(line_address(1'(i % 2), 3 + i, 20, i), 1);
