@@ -835,6 +835,8 @@ The following rules apply to every register:
 * Reserved bits read as zero and ignore writes.
 * A read or a write of an unmapped address is answered with ``PSLVERR``. The
   read returns zero and the write has no effect.
+* An address whose bits 1:0 are not zero is unmapped, even where it falls
+  inside the four bytes of a register.
 * A write to a read-only register is ignored and answered without error.
 * A write to a locked register while ``CTRL.ENABLE`` is 1 is ignored and
   answered with ``PSLVERR``. Locked registers are marked L in the map below.
