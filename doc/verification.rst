@@ -66,6 +66,49 @@ The channel state of ``cg_cattrip`` is taken from the pins. It is in reset
 while ``dram_rst_n`` is low and in init until CKE first rises. After that a PDE
 or SRE moves it to power-down or self-refresh, and a PDX or SRX back to active.
 
+One point is waived. Two refreshes never share a cycle
+(``cg_cycle.cp_row_pair.ref_ref``), because the refresh manager offers one
+maintenance command per cycle.
+
+Some points and paths need traffic or settings that the functional tests do
+not make. The tests below are aimed at them, and each checks its outcome
+against the specification as well.
+
+==========================  ===================================  ==================================================
+test                        point or path                        checks
+==========================  ===================================  ==================================================
+test_parity_wd_pc0          ``cg_parity.x_kind_pc``, ``par_wd``  the three counts, ``PAR_FIRST`` (kind WD, PC0),
+                            on PC0 with no CA report in the      ``PAR_STAMP``, the PAR_WD interrupt and ``irq``,
+                            cycle                                then both pseudo-channels and an RD report in one
+                                                                 cycle
+test_temp_sweep             ``cg_temp.cp_code``, every code      REFs of each pseudo-channel against the interval
+                                                                 that the code's ``TEMP_RATE`` field gives, values
+                                                                 5 to 7 included
+test_pre_ref_one_cycle      ``cg_cycle.cp_row_pair.pre_ref``     the timing rules and the read data
+test_act_pre_col_one_cycle  ``cg_cycle.x_act_pre_col``, all      the timing rules, the read data and the device
+                            three present                        contents
+test_init_no_mrs            init with no ``MR_EN`` bit set       no MRS, PREA to PC0 and then PC1 no later than the
+                                                                 INIT_DONE interrupt, traffic after init, then an
+                                                                 init with MR15 alone
+test_apb_unaligned          APB addresses whose bits 1:0 are     ``PSLVERR`` and zero read data on every such
+                            not zero                             address next to each register, and every register
+                                                                 unchanged, with the controller disabled and
+                                                                 enabled
+==========================  ===================================  ==================================================
+
+The TEMP sweep sets ``PULL_IN`` to 0 and ``POSTPONE`` to 1, so the debt of each
+pseudo-channel stays at 0 or 1 and a code held for six of its intervals must
+give six REFs, give or take one. Each code is held once, and the code is changed
+only while neither debt is positive. The two tests of commands in one cycle
+program tRP to 13 slots instead of 12, so that an ACT or a REF that waits for a
+PRE in slot 0 falls into slot 1, where a command of the other pseudo-channel
+can take slot 0. Both use all-bank refresh at the rate of 4. The debts of the
+two pseudo-channels rise in the same cycle, so the PRE and REF test lets both
+pull in to ``PULL_IN`` (15) before each round, and PC0 then runs row misses with
+no refresh due while PC1 refreshes. The placement of commands within a cycle is
+free, so these two tests report how many such cycles they made, and only the
+coverage run checks that the point is hit.
+
 Line and branch coverage
 ------------------------
 
@@ -131,16 +174,18 @@ waits for a test. Every other survivor fails the run.
 Results
 -------
 
-The figures below come from one run of each target on a machine of 8 cores,
-with ``JOBS=8``, while other work used part of the machine.
+The coverage figures come from one run of ``make coverage`` with ``JOBS=3`` on
+a machine of 8 cores that other work loaded heavily, and the mutant figures
+from one run of ``make mutants`` with ``JOBS=8`` while other work used part of
+the same machine.
 
 =============================  ===================================================  ==================
 figure                         measured                                             make target
 =============================  ===================================================  ==================
-line coverage                  99.3% (913 of 919)                                   ``make coverage``
-branch coverage                94.3% (1,054 of 1,118)                               ``make coverage``
-cover points                   235 of 242 hit, 7 waived                             ``make coverage``
-coverage wall time             240 s (builds 221 s, runs 19 s)                      ``make coverage``
+line coverage                  99.6% (915 of 919)                                   ``make coverage``
+branch coverage                94.4% (1,054 of 1,116)                               ``make coverage``
+cover points                   241 of 242 hit, 1 waived                             ``make coverage``
+coverage wall time             851 s (builds 754 s, runs 97 s)                      ``make coverage``
 mutants                        30 rows, 23 killed, 6 proved equivalent, 1 waived    ``make mutants``
 mutant wall time               221 s                                                ``make mutants``
 =============================  ===================================================  ==================
@@ -153,8 +198,6 @@ setup phase.
 Open items
 ----------
 
-No test reaches these paths of the RTL:
-
-* An init sequence with no ``MR_EN`` bit set.
-* An APB access to an address that is not 4-byte aligned.
-* A write-data parity report with no command/address report in the same cycle.
+Four lines are not reached, one each in the read and write paths of the front
+end, in the reorder buffer and in the refresh and power manager, and 62
+branches. The cases they stand for have not been worked out.
