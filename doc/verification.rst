@@ -185,7 +185,7 @@ figure                         measured                                         
 line coverage                  99.6% (915 of 919)                                   ``make coverage``
 branch coverage                94.4% (1,054 of 1,116)                               ``make coverage``
 cover points                   241 of 242 hit, 1 waived                             ``make coverage``
-coverage wall time             851 s (builds 754 s, runs 97 s)                      ``make coverage``
+coverage wall time             963 s (builds 880 s, runs 83 s)                      ``make coverage``
 mutants                        30 rows, 23 killed, 6 proved equivalent, 1 waived    ``make mutants``
 mutant wall time               221 s                                                ``make mutants``
 =============================  ===================================================  ==================
