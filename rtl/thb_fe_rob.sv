@@ -36,8 +36,7 @@ module thb_fe_rob
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned TurnWidth = (NUM_PC > 1) ? $clog2(NUM_PC) : 1;
-  localparam int unsigned OutcomeWidth = $clog2(NUM_PC + 1);
-  localparam int unsigned NumEntries = NUM_PC + 2;
+  localparam int unsigned OrderWidth = ROB_DEPTH * (ROB_DEPTH - 1) / 2;
 
   typedef enum logic [1:0] {
     SLOT_FREE,
@@ -85,25 +84,20 @@ module thb_fe_rob
   logic                                               pred_found;
   logic        [ROB_IDX_WIDTH-1:0]                    pred_slot;
 
+  // allocation order, bit order_index(i, j) set while slot i is older than slot j (i < j)
+  logic        [    ROB_DEPTH-1:0]                    alloc_onehot;
+  logic        [   OrderWidth-1:0]                    order;
+
   // pick stage
   logic        [    ROB_DEPTH-1:0]                    eligible;
-  logic                                               pick_released;
   logic        [    ROB_DEPTH-1:0]                    copying;
-  logic        [    ROB_DEPTH-1:0]                    stored;
-  logic        [    ROB_DEPTH-1:0]                    rr_above;
-  logic        [ROB_IDX_WIDTH-1:0]                    rr_pos;
-  logic                                               stored_found;
-  logic                                               stored_above;
-  logic        [    ROB_DEPTH-1:0]                    stored_onehot;
-  logic        [ROB_IDX_WIDTH-1:0]                    stored_slot;
-  logic        [         NUM_PC:0]                    outcome_found;
-  logic        [         NUM_PC:0][ROB_IDX_WIDTH-1:0] outcome_pick;
-  logic        [         NUM_PC:0][    ROB_DEPTH-1:0] outcome_onehot;
-  logic        [ OutcomeWidth-1:0]                    outcome;
+  logic        [    ROB_DEPTH-1:0]                    arriving;
+  logic        [    ROB_DEPTH-1:0]                    released;
+  logic        [    ROB_DEPTH-1:0]                    sending;
+  logic        [    ROB_DEPTH-1:0]                    candidate;
+  logic        [    ROB_DEPTH-1:0]                    oldest;
   logic                                               pick_found;
   logic        [ROB_IDX_WIDTH-1:0]                    pick;
-  logic        [    ROB_DEPTH-1:0]                    pick_onehot;
-  logic                                               pick_load;
   logic                                               pick_valid_q;
   logic        [ROB_IDX_WIDTH-1:0]                    pick_q;
   logic        [    ROB_DEPTH-1:0]                    pick_onehot_q;
@@ -125,7 +119,7 @@ module thb_fe_rob
   logic        [       NUM_PC-1:0]                    line_hold;
   logic        [       NUM_PC-1:0]                    line_tail;
   logic        [       NUM_PC-1:0][ROB_IDX_WIDTH-1:0] line_next;
-  logic        [       NUM_PC-1:0]                    line_by_pick;
+  logic        [       NUM_PC-1:0]                    line_open;
   logic        [       NUM_PC-1:0][     ID_WIDTH-1:0] line_id;
   logic        [       NUM_PC-1:0][              1:0] line_resp;
   logic        [       NUM_PC-1:0]                    line_last;
@@ -183,10 +177,22 @@ module thb_fe_rob
     return bits & ~set_below(bits);
   endfunction
 
+  // one bit per pair of slots, row by row of the upper triangle
+  function automatic int unsigned order_index(int unsigned low, int unsigned high);
+    return low * ROB_DEPTH - ((low * (low + 1)) >> 1) + high - low - 1;
+  endfunction
+
+  function automatic logic slot_older(logic [OrderWidth-1:0] bits, int unsigned first,
+                                      int unsigned second);
+    if (first < second) begin
+      return bits[order_index(first, second)];
+    end
+    return !bits[order_index(second, first)];
+  endfunction
+
   // lowest free slot
   always_comb begin
     logic [ROB_DEPTH-1:0] free;
-    logic [ROB_DEPTH-1:0] alloc_onehot;
     for (int i = 0; i < ROB_DEPTH; i++) begin
       free[i] = (state[i] == SLOT_FREE);
     end
@@ -210,97 +216,56 @@ module thb_fe_rob
     end
   end
 
-  // A line is picked in the cycle before it is sent, from the slots that will be ready and free of a
-  // hold in the next cycle. The search over the 64 slots reads registers only. Arriving lines and the
-  // successor released by the line leaving now are single slots, ranked against the search result by
-  // index, to keep the tag decode and the successor lookup off the search. The round-robin order
-  // starts above the pick held in the cycle before, not above the pick leaving now, so its mask is a
-  // register. A stored line released by a bypass waits a cycle, because finding it would take a
-  // second lookup behind the tag. A pick that cannot be sent for lack of credit is kept.
+  // A line is picked in the cycle before it is sent, the oldest in AR order of the lines that will
+  // be ready and free of a hold in the next cycle. The pick is made again every cycle in which it is
+  // not sent, so that an older line that completes meanwhile goes first. The candidates are vectors
+  // of registers and decoded tags, and the age search reads the order bits only. A stored line
+  // released by a bypass waits a cycle, because finding it would take a second lookup behind the tag.
   always_comb begin
+    arriving = '0;
+    for (int p = 0; p < NUM_PC; p++) begin
+      if (rd_line[p].valid) begin
+        arriving[rd_line[p].rob] = 1'b1;
+      end
+    end
+    released = (send_ram && !pick_tail) ? ROB_DEPTH'(1) << pick_next : '0;
+    sending  = send_ram ? pick_onehot_q : '0;
     for (int i = 0; i < ROB_DEPTH; i++) begin
       eligible[i] = (state[i] == SLOT_READY) && !hold[i];
-      copying[i]  = copy_data_valid && flight_onehot[i];
-      stored[i]   = ((state[i] == SLOT_READY) || copying[i]) && !hold[i] && !pick_onehot_q[i];
+      copying[i] = copy_data_valid && flight_onehot[i];
+      candidate[i] = ((state[i] == SLOT_READY) || copying[i] || (arriving[i] && !bypass))
+          && (!hold[i] || released[i]) && !sending[i];
     end
-    stored_found  = (stored != '0);
-    stored_above  = ((stored & rr_above) != '0);
-    stored_onehot = stored_above ? lowest_set(stored & rr_above) : lowest_set(stored);
-    stored_slot   = '0;
+
     for (int i = 0; i < ROB_DEPTH; i++) begin
-      stored_slot = stored_slot | (ROB_IDX_WIDTH'(i) & {ROB_IDX_WIDTH{stored_onehot[i]}});
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < ROB_DEPTH; j++) begin
+        if (j != i) begin
+          beaten = beaten || (candidate[j] && slot_older(order, j, i));
+        end
+      end
+      oldest[i] = candidate[i] && !beaten;
     end
-    pick_released = pick_valid_q && !pick_tail
-        && ((state[pick_next] == SLOT_READY) || copying[pick_next]);
+    pick_found = (candidate != '0);
+    pick       = '0;
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      pick = pick | (ROB_IDX_WIDTH'(i) & {ROB_IDX_WIDTH{oldest[i]}});
+    end
   end
 
-  // Entry 0 of each outcome is the search result. An entry can repeat the slot of another, and of
-  // equal ranks the lower entry wins.
-  always_comb begin
-    logic [NumEntries-1:0]                    entry_valid;
-    logic [NumEntries-1:0][ROB_IDX_WIDTH-1:0] entry_slot;
-    logic [NumEntries-1:0][  ROB_IDX_WIDTH:0] entry_rank;
-    for (int v = 0; v <= NUM_PC; v++) begin
-      entry_valid[0] = stored_found;
-      entry_slot[0] = stored_slot;
-      entry_valid[NumEntries-1] = (v == NUM_PC) && pick_released;
-      entry_slot[NumEntries-1] = pick_next;
-      for (int q = 0; q < NUM_PC; q++) begin
-        if (v == NUM_PC) begin
-          entry_slot[q+1]  = rd_line[q].rob;
-          entry_valid[q+1] = rd_line[q].valid && (!line_hold[q] || line_by_pick[q]);
-        end else if (v == q) begin
-          entry_slot[q+1]  = rd_line[q].rob;
-          entry_valid[q+1] = 1'b0;
-        end else begin
-          entry_slot[q+1] = rd_line[q].rob;
-          entry_valid[q+1] = rd_line[q].valid
-              && (!line_hold[q] || (!line_tail[v] && (line_next[v] == rd_line[q].rob)));
-        end
-      end
-      entry_rank[0] = {!stored_above, stored_slot};
-      for (int e = 1; e < NumEntries; e++) begin
-        entry_rank[e] = {!(entry_slot[e] > rr_pos), entry_slot[e]};
-      end
-
-      outcome_found[v]  = (entry_valid != '0);
-      outcome_pick[v]   = '0;
-      outcome_onehot[v] = '0;
-      for (int e = 0; e < NumEntries; e++) begin
-        logic wins;
-        wins = entry_valid[e];
-        for (int f = 0; f < NumEntries; f++) begin
-          if (f < e) begin
-            wins = wins && (!entry_valid[f] || (entry_rank[e] < entry_rank[f]));
-          end else if (f > e) begin
-            wins = wins && (!entry_valid[f] || (entry_rank[e] <= entry_rank[f]));
-          end
-        end
-        outcome_pick[v] = outcome_pick[v] | (entry_slot[e] & {ROB_IDX_WIDTH{wins}});
-        if (wins) begin
-          outcome_onehot[v] = outcome_onehot[v] | ((e == 0) ? stored_onehot : ROB_DEPTH'(1) << entry_slot[e]);
-        end
-      end
-    end
-    outcome     = bypass ? OutcomeWidth'(bypass_pc) : OutcomeWidth'(NUM_PC);
-    pick_found  = outcome_found[outcome];
-    pick        = outcome_pick[outcome];
-    pick_onehot = outcome_onehot[outcome];
-  end
-
-  assign credit = (OutCountWidth'(out_count) + OutCountWidth'(inflight_valid)) < OutCountWidth'(OutDepth);
+  assign credit   = (OutCountWidth'(out_count) + OutCountWidth'(inflight_valid)) < OutCountWidth'(OutDepth);
   assign send_ram = live && credit && pick_valid_q;
-  assign pick_load = send_ram || !pick_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_q  <= 1'b0;
       pick_q        <= '0;
       pick_onehot_q <= '0;
-    end else if (pick_load) begin
+    end else begin
       pick_valid_q  <= pick_found;
       pick_q        <= pick;
-      pick_onehot_q <= pick_onehot;
+      pick_onehot_q <= oldest;
     end
   end
 
@@ -326,17 +291,18 @@ module thb_fe_rob
     pick_src = line_src_e'(src_bits);
   end
 
-  // A line goes straight to R only when nothing is queued ahead of it. Only the first valid line is
-  // tried, so the R data select waits for the valid bits alone and not for the hold lookup.
+  // A line goes straight to R only when nothing is queued ahead of it and it is the only line that
+  // can go, so that it is the oldest one. Only the first valid line is tried, so the R data select
+  // waits for the valid bits alone and not for the hold lookup.
   always_comb begin
     for (int p = 0; p < NUM_PC; p++) begin
       line_hold[p] = hold[rd_line[p].rob];
       line_tail[p] = tail[rd_line[p].rob];
       line_next[p] = next[rd_line[p].rob];
-      line_id[p] = id[rd_line[p].rob];
+      line_id[p]   = id[rd_line[p].rob];
       line_resp[p] = resp[rd_line[p].rob];
       line_last[p] = last[rd_line[p].rob];
-      line_by_pick[p] = pick_valid_q && !pick_tail && (pick_next == rd_line[p].rob);
+      line_open[p] = rd_line[p].valid && !line_hold[p];
     end
     bypass_pc = 1'b0;
     for (int p = NUM_PC - 1; p >= 0; p--) begin
@@ -344,8 +310,8 @@ module thb_fe_rob
         bypass_pc = p[0];
       end
     end
-    bypass = !pick_valid_q && out_empty && !inflight_valid && rd_line[bypass_pc].valid
-        && !line_hold[bypass_pc];
+    bypass = !pick_valid_q && out_empty && !inflight_valid && !copy_data_valid
+        && line_open == (NUM_PC'(1) << bypass_pc);
     bypass_slot = rd_line[bypass_pc].rob;
     bypass_tail = line_tail[bypass_pc];
     bypass_next = line_next[bypass_pc];
@@ -366,8 +332,6 @@ module thb_fe_rob
       hold      <= '0;
       tail      <= '0;
       next      <= '0;
-      rr_above  <= ~ROB_DEPTH'(1);
-      rr_pos    <= '0;
     end else begin
       if (alloc_valid) begin
         state[alloc_slot] <= alloc_local ? SLOT_READY : SLOT_WAIT;
@@ -420,9 +384,22 @@ module thb_fe_rob
         hold[pick_next] <= 1'b0;
       end
 
-      if (pick_valid_q) begin
-        rr_above <= set_below(pick_onehot_q);
-        rr_pos   <= pick_q;
+    end
+  end
+
+  // a new slot is younger than every other
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order <= '0;
+    end else if (alloc_valid) begin
+      for (int low = 0; low < ROB_DEPTH; low++) begin
+        for (int high = low + 1; high < ROB_DEPTH; high++) begin
+          if (alloc_onehot[high]) begin
+            order[order_index(low, high)] <= 1'b1;
+          end else if (alloc_onehot[low]) begin
+            order[order_index(low, high)] <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -628,6 +605,42 @@ module thb_fe_rob
     end
   end
 
+  // checks of the age order
+  logic [ROB_DEPTH-1:0] live_slots;
+  logic [ROB_DEPTH-1:0] bypass_release_q;
+
+  function automatic logic any_older(logic [ROB_DEPTH-1:0] set, logic [ROB_IDX_WIDTH-1:0] slot);
+    logic found;
+    found = 1'b0;
+    for (int j = 0; j < ROB_DEPTH; j++) begin
+      found = found || (set[j] && j != int'(slot) && slot_older(order, j, int'(slot)));
+    end
+    return found;
+  endfunction
+
+  function automatic logic any_younger(logic [ROB_DEPTH-1:0] set, logic [ROB_IDX_WIDTH-1:0] slot);
+    logic found;
+    found = 1'b0;
+    for (int j = 0; j < ROB_DEPTH; j++) begin
+      found = found || (set[j] && j != int'(slot) && slot_older(order, int'(slot), j));
+    end
+    return found;
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      live_slots[i] = (state[i] != SLOT_FREE);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass_release_q <= '0;
+    end else begin
+      bypass_release_q <= (bypass && !bypass_tail) ? ROB_DEPTH'(1) << bypass_next : '0;
+    end
+  end
+
   // The assertions sample rst_n on the clock, while the flops use it asynchronously.
   // verilator lint_off SYNCASYNCNET
   // verilog_format: off
@@ -651,9 +664,21 @@ module thb_fe_rob
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_onehot_q == (pick_valid_q ? ROB_DEPTH'(1) << pick_q : '0));
 
-  pick_kept_until_sent :
+  pick_one_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick_valid_q && !send_ram |=> pick_valid_q && $stable(pick_q));
+    $onehot0(oldest) && (pick_found == (oldest != '0)));
+
+  send_oldest_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    send_ram |-> !any_older(eligible & ~bypass_release_q, pick_q));
+
+  bypass_oldest_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bypass |-> !any_older(eligible, bypass_slot));
+
+  alloc_youngest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid |=> !any_younger(live_slots, $past(alloc_slot)));
 
   one_predecessor :
   assert property (@(posedge clk) disable iff (!rst_n)
