@@ -35,6 +35,7 @@ module thb_fe_rob
   localparam int unsigned FwdCountWidth = $clog2(FWD_DEPTH + 1);
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+  localparam int unsigned CreditWidth = OutCountWidth + 1;
   localparam int unsigned TurnWidth = (NUM_PC > 1) ? $clog2(NUM_PC) : 1;
   localparam int unsigned OrderWidth = ROB_DEPTH * (ROB_DEPTH - 1) / 2;
 
@@ -114,6 +115,9 @@ module thb_fe_rob
   // send
   logic                                               credit;
   logic                                               send_ram;
+  logic                                               bypass_ready;
+  logic                                               stored_ready;
+  logic                                               bypass_first;
   logic                                               bypass;
   logic                                               bypass_pc;
   logic        [       NUM_PC-1:0]                    line_hold;
@@ -219,8 +223,13 @@ module thb_fe_rob
   // A line is picked in the cycle before it is sent, the oldest in AR order of the lines that will
   // be ready and free of a hold in the next cycle. The pick is made again every cycle in which it is
   // not sent, so that an older line that completes meanwhile goes first. The candidates are vectors
-  // of registers and decoded tags, and the age search reads the order bits only. A stored line
-  // released by a bypass waits a cycle, because finding it would take a second lookup behind the tag.
+  // of registers and decoded tags, and the age search reads the order bits only. While R is free and
+  // no stored line is ready, the arriving lines stay out of the search, so that the hold lookup of
+  // the bypass is not in front of it, and a line that does not bypass is found a cycle later. A
+  // stored line released by a bypass waits a cycle too, because finding it would take a second
+  // lookup behind the tag.
+  assign bypass_ready = !pick_valid_q && out_empty && !inflight_valid && !copy_data_valid;
+
   always_comb begin
     arriving = '0;
     for (int p = 0; p < NUM_PC; p++) begin
@@ -232,8 +241,12 @@ module thb_fe_rob
     sending  = send_ram ? pick_onehot_q : '0;
     for (int i = 0; i < ROB_DEPTH; i++) begin
       eligible[i] = (state[i] == SLOT_READY) && !hold[i];
-      copying[i] = copy_data_valid && flight_onehot[i];
-      candidate[i] = ((state[i] == SLOT_READY) || copying[i] || (arriving[i] && !bypass))
+      copying[i]  = copy_data_valid && flight_onehot[i];
+    end
+    stored_ready = (eligible != '0);
+    bypass_first = bypass_ready && !stored_ready;
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      candidate[i] = ((state[i] == SLOT_READY) || copying[i] || (arriving[i] && !bypass_first))
           && (!hold[i] || released[i]) && !sending[i];
     end
 
@@ -254,7 +267,16 @@ module thb_fe_rob
     end
   end
 
-  assign credit   = (OutCountWidth'(out_count) + OutCountWidth'(inflight_valid)) < OutCountWidth'(OutDepth);
+  // The credit is kept in a register, because the send feeds the candidate masks of the search.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit <= 1'b1;
+    end else begin
+      credit <= (CreditWidth'(out_count) + CreditWidth'(out_push) + CreditWidth'(send_ram))
+          < (CreditWidth'(OutDepth) + CreditWidth'(out_pop));
+    end
+  end
+
   assign send_ram = live && credit && pick_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -291,9 +313,9 @@ module thb_fe_rob
     pick_src = line_src_e'(src_bits);
   end
 
-  // A line goes straight to R only when nothing is queued ahead of it and it is the only line that
-  // can go, so that it is the oldest one. Only the first valid line is tried, so the R data select
-  // waits for the valid bits alone and not for the hold lookup.
+  // A line goes straight to R only when nothing is queued or ready ahead of it and it is the only
+  // line that can go, so that it is the oldest one. Only the first valid line is tried, so the R
+  // data select waits for the valid bits alone and not for the hold lookup.
   always_comb begin
     for (int p = 0; p < NUM_PC; p++) begin
       line_hold[p] = hold[rd_line[p].rob];
@@ -310,8 +332,7 @@ module thb_fe_rob
         bypass_pc = p[0];
       end
     end
-    bypass = !pick_valid_q && out_empty && !inflight_valid && !copy_data_valid
-        && line_open == (NUM_PC'(1) << bypass_pc);
+    bypass = bypass_first && line_open == (NUM_PC'(1) << bypass_pc);
     bypass_slot = rd_line[bypass_pc].rob;
     bypass_tail = line_tail[bypass_pc];
     bypass_next = line_next[bypass_pc];
@@ -683,6 +704,10 @@ module thb_fe_rob
   one_predecessor :
   assert property (@(posedge clk) disable iff (!rst_n)
     $onehot0(pred_match));
+
+  credit_matches_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    credit == ((out_count + OutCountWidth'(inflight_valid)) < OutCountWidth'(OutDepth)));
 
   send_or_bypass :
   assert property (@(posedge clk) disable iff (!rst_n)
