@@ -43,12 +43,20 @@ package thb_pkg;
   localparam int unsigned TEMP_WIDTH = 3;
   localparam int unsigned NUM_TEMP_CODES = 1 << TEMP_WIDTH;
 
-  // buffers
+  // Buffers. The front end proof defines THB_FORMAL_SIZE as their number of entries, so that its
+  // traces can fill them.
+`ifdef THB_FORMAL_SIZE
+  localparam int unsigned AR_QUEUE_DEPTH = `THB_FORMAL_SIZE;
+  localparam int unsigned AW_QUEUE_DEPTH = `THB_FORMAL_SIZE;
+  localparam int unsigned ROB_DEPTH = `THB_FORMAL_SIZE;
+  localparam int unsigned WDB_DEPTH = `THB_FORMAL_SIZE;
+`else
   localparam int unsigned AR_QUEUE_DEPTH = 64;
   localparam int unsigned AW_QUEUE_DEPTH = 32;
   localparam int unsigned ROB_DEPTH = 64;
-  localparam int unsigned ROB_IDX_WIDTH = $clog2(ROB_DEPTH);
   localparam int unsigned WDB_DEPTH = 32;
+`endif
+  localparam int unsigned ROB_IDX_WIDTH = $clog2(ROB_DEPTH);
   localparam int unsigned WDB_IDX_WIDTH = $clog2(WDB_DEPTH);
   localparam int unsigned WDB_COUNT_WIDTH = WDB_IDX_WIDTH + 1;
   localparam int unsigned FWD_DEPTH = 4;
