@@ -1,19 +1,22 @@
-# Formal size: 4 banks, 8-entry queues, IDs of 2 bits, at most three read and three write bursts
-# of one or two beats in a run, a back end that returns each line 3 cycles after taking it.
+# Formal size: 4 banks, 8-entry scheduler queues, IDs of 2 bits and bursts of one or two beats.
+# THB_FORMAL_SIZE sets the entries of the AR and AW queues, the ROB and the WDB. FE_READS and
+# FE_WRITES cap the bursts of each direction in a run. The back end takes line requests and
+# returns lines freely, except in bound (below).
 #
-# bmc checks that every burst is answered at most once, to its own ID and in its own order. Its
-# depth of 12 cycles holds a two-beat read from the AR handshake to its last R beat: the address
-# register, the split of two lines, the 3-cycle back end, the R register and two beats.
+# bmc checks that every burst is answered at most once, to its own ID and in its own order, with
+# 4-entry buffers and up to eight reads and three writes. Its depth of 12 cycles holds two two-beat
+# reads that fill the ROB and four bursts behind them that fill the AR queue (the address register
+# is live from cycle 3, the ROB is full from cycle 9 and the AR queue from cycle 10), and a read of
+# the line and ID of a write after its B. The cover task reaches each of these.
 #
-# bound checks the response time of the interface specification with the back end at D = 3, so
-# 6 + 3 + 4n cycles for a read and 6 + 4n for a write. Its depth of 20 cycles reaches the limit of
-# a lone burst of one beat (13 cycles for a read, 10 for a write) and of a lone two-beat read (17),
-# not the limits of three bursts in flight (up to 33). The steps before 12 cannot reach a limit and
-# are skipped. It is not a default task, because its step 13 alone takes longer than the time
-# limit.
+# bound checks the response time of the interface specification with 8-entry buffers and one burst
+# of each direction in a run. The back end takes a request at the latest in the cycle after it is
+# offered and returns each line within D = 3 cycles, and the master never holds RREADY or BREADY
+# low for two cycles, so the limits are 13 + 3 + 4n cycles for a read and 6 + 4n for a write. Its depth of 28 cycles holds the limit of
+# a two-beat read accepted in cycle 3 (24 cycles) and that of a two-beat write.
 [tasks]
 bmc default
-bound
+bound default
 cover default
 prove
 
@@ -21,20 +24,24 @@ prove
 bmc: mode bmc
 bmc: depth 12
 bound: mode bmc
-bound: depth 20
-bound: skip 12
+bound: depth 28
 cover: mode cover
 cover: depth 14
 prove: mode prove
 prove: depth 8
-# fe_bmc took 528 s on an otherwise idle machine, so this job gets more room than the others
-timeout 900
+timeout 600
 
 [engines]
-smtbmc bitwuzla
+bmc: abc bmc3
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+bound: abc bmc3
 
 [script]
-read_slang --ignore-assertions -D FORMAL -D SYNTHESIS --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
+bmc: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=4 -D FE_READS=8 -D FE_WRITES=3 --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
+cover: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=4 -D FE_READS=8 -D FE_WRITES=3 --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
+bound: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=8 -D FE_READS=1 -D FE_WRITES=1 --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
+prove: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=4 -D FE_READS=8 -D FE_WRITES=3 --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
 ~bound: read_verilog -formal thb_axi_fe_check.v
 bound: read_verilog -formal -DFAIR thb_axi_fe_check.v
 prep -top thb_axi_fe_check

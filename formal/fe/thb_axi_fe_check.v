@@ -4,7 +4,7 @@ module thb_axi_fe_check (
 
   wire [15:0] assumes;
   wire [ 8:0] asserts;
-  wire [ 3:0] covers;
+  wire [ 7:0] covers;
 
 `ifdef FAIR
   localparam FAIR_RUN = 1'b1;
@@ -28,7 +28,7 @@ module thb_axi_fe_check (
     for (i = 0; i < 9; i = i + 1) begin : g_check
       always @(*) assert (asserts[i]);
     end
-    for (i = 0; i < 4; i = i + 1) begin : g_cover
+    for (i = 0; i < 8; i = i + 1) begin : g_cover
       always @(*) cover (covers[i]);
     end
   endgenerate

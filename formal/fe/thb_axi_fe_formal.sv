@@ -2,11 +2,14 @@ module thb_axi_fe_formal
   import thb_pkg::*;
 #(
     localparam int unsigned ID_WIDTH = 2,
-    localparam int unsigned MAX_BURSTS = 3,
-    localparam int unsigned BURST_WIDTH = 2,
-    localparam int unsigned AGE_WIDTH = 6,
+    localparam int unsigned MAX_READS = `FE_READS,
+    localparam int unsigned MAX_WRITES = `FE_WRITES,
+    localparam int unsigned READ_WIDTH = $clog2(MAX_READS + 1),
+    localparam int unsigned WRITE_WIDTH = $clog2(MAX_WRITES + 1),
+    localparam int unsigned AGE_WIDTH = 8,
     localparam int unsigned RETURN_DELAY = 3,
-    localparam int unsigned PORT_DELAY = 6
+    localparam int unsigned PORT_DELAY = 6,
+    localparam int unsigned YOUNGER_DELAY = 7
 ) (
     input  logic                                                clk,
     input  thb_axi_req_t                                        axi_req,
@@ -26,7 +29,7 @@ module thb_axi_fe_formal
     input  logic                                                fair,
     output logic         [             15:0]                    assumes,
     output logic         [              8:0]                    asserts,
-    output logic         [              3:0]                    covers
+    output logic         [              7:0]                    covers
 );
 
   localparam thb_cfg_t CFG = '{
@@ -119,57 +122,58 @@ module thb_axi_fe_formal
   assign b_fire  = axi_rsp.b_valid && axi_req.b_ready;
 
   // read bursts in AR order
-  logic [BURST_WIDTH-1:0]                ar_count;
-  logic [ MAX_BURSTS-1:0][ ID_WIDTH-1:0] ar_id;
-  logic [ MAX_BURSTS-1:0]                ar_len;
-  logic [ MAX_BURSTS-1:0][          1:0] ar_beats;
-  logic [ MAX_BURSTS-1:0][AGE_WIDTH-1:0] ar_age;
-  logic [ MAX_BURSTS-1:0][AGE_WIDTH-1:0] ar_limit;
+  logic [ READ_WIDTH-1:0]                      ar_count;
+  logic [  MAX_READS-1:0][       ID_WIDTH-1:0] ar_id;
+  logic [  MAX_READS-1:0]                      ar_len;
+  logic [  MAX_READS-1:0][                1:0] ar_beats;
+  logic [  MAX_READS-1:0][      AGE_WIDTH-1:0] ar_age;
+  logic [  MAX_READS-1:0][      AGE_WIDTH-1:0] ar_limit;
 
   // write bursts in AW order
-  logic [BURST_WIDTH-1:0]                aw_count;
-  logic [ MAX_BURSTS-1:0][ ID_WIDTH-1:0] aw_id;
-  logic [ MAX_BURSTS-1:0]                aw_len;
-  logic [ MAX_BURSTS-1:0]                aw_b;
-  logic [ MAX_BURSTS-1:0][AGE_WIDTH-1:0] aw_age;
-  logic [ MAX_BURSTS-1:0][AGE_WIDTH-1:0] aw_limit;
-  logic [BURST_WIDTH-1:0]                w_burst;
-  logic                                  w_beat;
+  logic [WRITE_WIDTH-1:0]                      aw_count;
+  logic [ MAX_WRITES-1:0][       ID_WIDTH-1:0] aw_id;
+  logic [ MAX_WRITES-1:0]                      aw_len;
+  logic [ MAX_WRITES-1:0][LINE_ADDR_WIDTH-1:0] aw_line;
+  logic [ MAX_WRITES-1:0]                      aw_b;
+  logic [ MAX_WRITES-1:0][      AGE_WIDTH-1:0] aw_age;
+  logic [ MAX_WRITES-1:0][      AGE_WIDTH-1:0] aw_limit;
+  logic [WRITE_WIDTH-1:0]                      w_burst;
+  logic                                        w_beat;
 
   // back end: ROB slots waiting for a line and WDB slots not yet released
-  logic [  ROB_DEPTH-1:0]                rob_wait;
-  logic [  ROB_DEPTH-1:0]                rob_pc;
-  logic [  ROB_DEPTH-1:0][          1:0] rob_age;
-  logic [  WDB_DEPTH-1:0]                wdb_live;
-  logic [  WDB_DEPTH-1:0][          1:0] wdb_age;
+  logic [  ROB_DEPTH-1:0]                      rob_wait;
+  logic [  ROB_DEPTH-1:0]                      rob_pc;
+  logic [  ROB_DEPTH-1:0][                1:0] rob_age;
+  logic [  WDB_DEPTH-1:0]                      wdb_live;
+  logic [  WDB_DEPTH-1:0][                1:0] wdb_age;
 
   // burst that an R beat belongs to, the oldest open one of its ID
-  logic                                  r_found;
-  logic [BURST_WIDTH-1:0]                r_burst;
-  logic                                  b_found;
-  logic [BURST_WIDTH-1:0]                b_burst;
+  logic                                        r_found;
+  logic [ READ_WIDTH-1:0]                      r_burst;
+  logic                                        b_found;
+  logic [WRITE_WIDTH-1:0]                      b_burst;
 
   always_comb begin
     r_found = 1'b0;
     r_burst = '0;
-    for (int k = MAX_BURSTS - 1; k >= 0; k--) begin
-      if (BURST_WIDTH'(k) < ar_count && ar_beats[k] <= {1'b0, ar_len[k]}
+    for (int k = MAX_READS - 1; k >= 0; k--) begin
+      if (READ_WIDTH'(k) < ar_count && ar_beats[k] <= {1'b0, ar_len[k]}
           && ar_id[k] == axi_rsp.r.id[ID_WIDTH-1:0]) begin
         r_found = 1'b1;
-        r_burst = BURST_WIDTH'(k);
+        r_burst = READ_WIDTH'(k);
       end
     end
     b_found = 1'b0;
     b_burst = '0;
-    for (int k = MAX_BURSTS - 1; k >= 0; k--) begin
-      if (BURST_WIDTH'(k) < aw_count && !aw_b[k]) begin
+    for (int k = MAX_WRITES - 1; k >= 0; k--) begin
+      if (WRITE_WIDTH'(k) < aw_count && !aw_b[k]) begin
         b_found = 1'b1;
-        b_burst = BURST_WIDTH'(k);
+        b_burst = WRITE_WIDTH'(k);
       end
     end
   end
 
-  // response limits, 6 + D + 4n for a read and 6 + 4n for a write, n being the beats of the burst
+  // response limits, 13 + D + 4n for a read and 6 + 4n for a write, n being the beats of the burst
   // and of older bursts of its direction still open when its count starts
   logic [AGE_WIDTH-1:0] ar_limit_new;
   logic [AGE_WIDTH-1:0] aw_limit_new;
@@ -177,15 +181,15 @@ module thb_axi_fe_formal
   always_comb begin
     logic [AGE_WIDTH-1:0] beats;
     beats = AGE_WIDTH'(axi_req.ar.len[0]) + 1'b1;
-    for (int k = 0; k < MAX_BURSTS; k++) begin
-      if (BURST_WIDTH'(k) < ar_count && ar_beats[k] <= {1'b0, ar_len[k]}) begin
+    for (int k = 0; k < MAX_READS; k++) begin
+      if (READ_WIDTH'(k) < ar_count && ar_beats[k] <= {1'b0, ar_len[k]}) begin
         beats = beats + AGE_WIDTH'(ar_len[k]) + 1'b1 - AGE_WIDTH'(ar_beats[k]);
       end
     end
-    ar_limit_new = AGE_WIDTH'(PORT_DELAY + RETURN_DELAY) + (beats << 2);
+    ar_limit_new = AGE_WIDTH'(PORT_DELAY + RETURN_DELAY + YOUNGER_DELAY) + (beats << 2);
     beats = '0;
-    for (int k = 0; k < MAX_BURSTS; k++) begin
-      if (BURST_WIDTH'(k) <= w_burst && !aw_b[k]) begin
+    for (int k = 0; k < MAX_WRITES; k++) begin
+      if (WRITE_WIDTH'(k) <= w_burst && !aw_b[k]) begin
         beats = beats + AGE_WIDTH'(aw_len[k]) + 1'b1;
       end
     end
@@ -212,6 +216,7 @@ module thb_axi_fe_formal
       aw_count <= '0;
       aw_id    <= '0;
       aw_len   <= '0;
+      aw_line  <= '0;
       aw_b     <= '0;
       aw_age   <= '0;
       w_burst  <= '0;
@@ -222,9 +227,11 @@ module thb_axi_fe_formal
       wdb_live <= '0;
       wdb_age  <= '0;
     end else begin
-      for (int k = 0; k < MAX_BURSTS; k++) begin
-        if (BURST_WIDTH'(k) < ar_count && ar_age[k] != '1) ar_age[k] <= ar_age[k] + 1'b1;
-        if (BURST_WIDTH'(k) < w_burst && aw_age[k] != '1) aw_age[k] <= aw_age[k] + 1'b1;
+      for (int k = 0; k < MAX_READS; k++) begin
+        if (READ_WIDTH'(k) < ar_count && ar_age[k] != '1) ar_age[k] <= ar_age[k] + 1'b1;
+      end
+      for (int k = 0; k < MAX_WRITES; k++) begin
+        if (WRITE_WIDTH'(k) < w_burst && aw_age[k] != '1) aw_age[k] <= aw_age[k] + 1'b1;
       end
 
       if (ar_fire) begin
@@ -235,9 +242,10 @@ module thb_axi_fe_formal
       if (r_fire && r_found) ar_beats[r_burst] <= ar_beats[r_burst] + 1'b1;
 
       if (aw_fire) begin
-        aw_id[aw_count]  <= axi_req.aw.id[ID_WIDTH-1:0];
-        aw_len[aw_count] <= axi_req.aw.len[0];
-        aw_count         <= aw_count + 1'b1;
+        aw_id[aw_count]   <= axi_req.aw.id[ID_WIDTH-1:0];
+        aw_line[aw_count] <= axi_req.aw.addr[AXI_ADDR_WIDTH-1:LINE_OFFSET_WIDTH];
+        aw_len[aw_count]  <= axi_req.aw.len[0];
+        aw_count          <= aw_count + 1'b1;
       end
       if (w_fire) begin
         if (axi_req.w.last) begin
@@ -349,9 +357,9 @@ module thb_axi_fe_formal
       if (held_aw) assumes[1] = axi_req.aw_valid && axi_req.aw == held_aw_payload;
       if (held_w) assumes[2] = axi_req.w_valid && axi_req.w == held_w_payload;
       if (axi_req.ar_valid)
-        assumes[3] = ar_count < BURST_WIDTH'(MAX_BURSTS) && legal_burst(axi_req.ar);
+        assumes[3] = ar_count < READ_WIDTH'(MAX_READS) && legal_burst(axi_req.ar);
       if (axi_req.aw_valid) begin
-        assumes[4] = aw_count < BURST_WIDTH'(MAX_BURSTS) && legal_burst(axi_req.aw) &&
+        assumes[4] = aw_count < WRITE_WIDTH'(MAX_WRITES) && legal_burst(axi_req.aw) &&
             axi_req.aw.size == 3'd6 && axi_req.aw.addr[LINE_OFFSET_WIDTH-1:0] == '0;
       end
       if (axi_req.w_valid) begin
@@ -403,11 +411,13 @@ module thb_axi_fe_formal
       asserts[6] = rd_req_valid != 2'b11 && wr_req_valid != 2'b11;
 
       if (fair) begin
-        for (int k = 0; k < MAX_BURSTS; k++) begin
-          if (BURST_WIDTH'(k) < ar_count && ar_age[k] >= ar_limit[k]) begin
+        for (int k = 0; k < MAX_READS; k++) begin
+          if (READ_WIDTH'(k) < ar_count && ar_age[k] >= ar_limit[k]) begin
             asserts[7] = asserts[7] && ar_beats[k] > {1'b0, ar_len[k]};
           end
-          if (BURST_WIDTH'(k) < w_burst && aw_age[k] >= aw_limit[k]) begin
+        end
+        for (int k = 0; k < MAX_WRITES; k++) begin
+          if (WRITE_WIDTH'(k) < w_burst && aw_age[k] >= aw_limit[k]) begin
             asserts[8] = asserts[8] && aw_b[k];
           end
         end
@@ -415,11 +425,71 @@ module thb_axi_fe_formal
     end
   end
 
+  // Line requests in AR order, for the cover of a burst on both pseudo-channels. The count matches
+  // lines to bursts only while no read has been answered locally.
+  localparam int unsigned CAPACITY_WIDTH = 1 + 2 + 12 + 10;
+
+  logic [ READ_WIDTH:0]               ar_lines;
+  logic [MAX_READS-1:0][READ_WIDTH:0] ar_first;
+  logic [ READ_WIDTH:0]               lines_taken;
+  logic                               last_take_pc;
+  logic                               local_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_lines     <= '0;
+      ar_first     <= '0;
+      lines_taken  <= '0;
+      last_take_pc <= 1'b0;
+      local_seen   <= 1'b0;
+    end else begin
+      if (ar_fire) begin
+        ar_first[ar_count] <= ar_lines;
+        ar_lines <= ar_lines + (READ_WIDTH + 1)'(axi_req.ar.len[0]) + 1'b1;
+        if (!init_done || shutdown || axi_req.ar.addr[AXI_ADDR_WIDTH-1:CAPACITY_WIDTH] != '0) begin
+          local_seen <= 1'b1;
+        end
+      end
+      if (rd_take != '0) begin
+        lines_taken  <= lines_taken + 1'b1;
+        last_take_pc <= rd_take[NUM_PC-1];
+      end
+    end
+  end
+
+  logic both_pc_burst;
+  logic read_after_write;
+  logic rob_full;
+
+  always_comb begin
+    both_pc_burst = 1'b0;
+    for (int k = 0; k < MAX_READS; k++) begin
+      if (READ_WIDTH'(k) < ar_count && ar_len[k] && lines_taken == ar_first[k] + 1'b1
+          && rd_take != '0 && rd_take[NUM_PC-1] != last_take_pc) begin
+        both_pc_burst = !local_seen;
+      end
+    end
+    read_after_write = 1'b0;
+    for (int k = 0; k < MAX_WRITES; k++) begin
+      if (WRITE_WIDTH'(k) < aw_count && aw_b[k] && ar_fire
+          && aw_id[k] == axi_req.ar.id[ID_WIDTH-1:0]
+          && aw_line[k] == axi_req.ar.addr[AXI_ADDR_WIDTH-1:LINE_OFFSET_WIDTH]) begin
+        read_after_write = 1'b1;
+      end
+    end
+    rob_full = (rob_wait == '1);
+  end
+
   // reachability of the checked cases
   assign covers[0] = rst_n && r_fire && axi_rsp.r.last && ar_len[r_burst];
   assign covers[1] = rst_n && b_fire && aw_len[b_burst];
   assign covers[2] = rst_n && (rd_take & fwd_valid) != '0;
-  assign covers[3] = rst_n && r_fire && axi_rsp.r.last && r_burst == BURST_WIDTH'(MAX_BURSTS - 1);
+  assign covers[3] = rst_n && r_fire && axi_rsp.r.last && ar_count == READ_WIDTH'(MAX_READS);
+  assign covers[4] = rst_n && both_pc_burst;
+  assign covers[5] = rst_n && rob_full;
+  assign covers[6] = rst_n && rob_full && axi_req.ar_valid && !axi_rsp.ar_ready
+      && ar_count >= READ_WIDTH'(AR_QUEUE_DEPTH);
+  assign covers[7] = rst_n && read_after_write;
 
 `ifndef FORMAL
   // verilator lint_off SYNCASYNCNET
