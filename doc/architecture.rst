@@ -72,9 +72,15 @@ WDB. A beat with no strobes is completed at once and keeps no WDB slot.
 
 The ROB holds 64 lines. Its data is stored per pseudo-channel in two RAMs so
 that each capture path has its own write port. R beats of one ID leave in AR
-order, and a line that is the next one for its ID bypasses the ROB RAM into
-the R register when R is free. B responses leave in AW order once the last line
-request of the burst has entered a scheduler.
+order. Of the lines that are ready and next for their ID, the oldest in AR
+order leaves first, whatever its ID. The age order is kept as one bit per pair
+of slots, set when the younger slot is allocated, so the search reads flops
+alone. The line is picked a cycle before its RAM read, and the pick is made
+again in every cycle in which it is not sent, so a line that becomes ready
+meanwhile and is older goes first. A line bypasses the ROB RAM into the R
+register when R and the RAM read stage are empty, no stored line is ready and it
+is the only arriving line that can go. B responses leave in AW order once the
+last line request of the burst has entered a scheduler.
 
 The forward buffer holds four lines. On a forward from a scheduler, the front
 end copies the WDB line into a free entry and completes the ROB slot from it.

@@ -226,9 +226,21 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        other IDs keeps the R register busy through the bypass, so the response-
        time bound of the AXI port does not hold.
      - target missed
-     - Open. Proposed: pick the R beat oldest first in AR order among ready
-       lines.
-     - not yet
+     - Not reproduced as stated. A bypass needs an empty pick register, and
+       the pick holds any ready stored line, so bypasses cannot pass a stored
+       line. The bound failed for two other reasons that n did not count. The
+       pick took ready lines round robin by slot, so younger lines of other IDs
+       could go ahead of a ready older one, and lines of other IDs arrive in any
+       order, so younger beats can already be queued for R when an older line
+       becomes ready. Fixed: the ROB sends the oldest ready line in AR order
+       from an age matrix, picks again in every cycle in which it does not
+       send, and bypasses a line only when no stored line is ready and no other
+       line can go. The read bound becomes 13 + D + 4n, whose 7 further cycles
+       cover three younger beats already queued and a line that cannot bypass.
+     - ``test_dr22_rob_behind_bypass`` (passes on the RTL before and after
+       the fix, with 11 cycles of margin on 6 + D + 4n), the ROB assertions
+       ``send_oldest_ready`` and ``bypass_oldest_ready`` in every test, and
+       ``fe_bound`` for one burst of each direction
    * - DR-23
      - In per-bank mode a REFSB to the aged request's own bank delays its ACT
        by tRFCSB, which the U term of the age-cap bound L does not contain.

@@ -35,7 +35,8 @@ Properties
        last W beat, and no ROB or WDB slot is given out twice
    * - every accepted request returns (no loss)
      - fe
-     - the response time given under Responses in the interface specification
+     - the response time given under Responses in the interface specification,
+       as a limit on the age of each open burst
    * - per-line order and exclusive ownership in the scheduler
      - sched
      - a table of requests by ROB and WDB slot: each column command belongs to a
@@ -64,20 +65,24 @@ task                     unit and harness                                  mode 
                          bound
 ``sched_bmc``            ``thb_sched`` of PC0, free requests on two rows   bounded      9
                          and two columns, free issue
-``fe_bmc``               ``thb_axi_fe``, an AXI master within the port     bounded      12
-                         rules, a back end that returns each line 3
-                         cycles after taking it
-``fe_bound``             as ``fe_bmc``, with the ready signals of the      bounded      20
-                         master and the back end fair
+``fe_bmc``               ``thb_axi_fe`` with 4-entry buffers, an AXI       bounded      12
+                         master within the port rules, up to eight read
+                         and three write bursts, a free back end
+``fe_bound``             ``thb_axi_fe`` with 8-entry buffers, one read     bounded      28
+                         and one write burst, the master and the back
+                         end fair, lines within D = 3 cycles
 =======================  ================================================  ===========  =====
 
-Depths count cycles from the reset cycle. ``timing_deep``, ``timing_prove``
-and ``fe_bound`` are not default tasks (see `Limitations`_). Every task has a
-time limit of 600 s, except the front end tasks, which have 900 s.
+Depths count cycles from the reset cycle. ``timing_deep`` and
+``timing_prove`` are not default tasks (see `Limitations`_). Every task has a
+time limit of 600 s. The bounded front end tasks run in the ``abc bmc3``
+engine, which reaches these depths several times faster than the SMT engine.
 
 Each job also has a cover task that reaches the interesting cases (a fifth ACT
 that waits for tFAW, an urgent refresh in each mode, a forwarded read, a
-two-beat burst and the last of three bursts).
+two-beat burst, the last of eight read bursts, a burst whose two lines go to
+both pseudo-channels, a full ROB, a full AR queue while the ROB is full, and a
+read of the line and ID of a write after its B).
 
 Narrowing at formal size
 ------------------------
@@ -118,6 +123,14 @@ registers free in every cycle, and it keeps the register rule that U stays
 below the shortest interval. The front end and scheduler harnesses hold all
 registers from an arbitrary value that meets the register rules.
 
+The front end harness is built with the buffer sizes of the package replaced
+by the define ``THB_FORMAL_SIZE``. The AR and AW queues, the ROB and the WDB
+have 4 entries in ``fe_bmc`` and ``fe_cover``, so that a trace of 12 cycles can
+fill the ROB and the AR queue behind it, and 8 entries in ``fe_bound``. The
+forward buffer keeps its 4 entries. The master uses IDs of 2 bits and bursts of
+one or two beats, and the back end behind the front end is a free responder
+that stands for the schedulers, the command path and the DRAM.
+
 Depths
 ------
 
@@ -151,9 +164,21 @@ The bounded proofs state the derivation of their depth in their ``.sby`` file.
 The scheduler harness has no device timing, because issue is a free input, so
 its depth of 9 cycles is set by the selection pipeline: two requests to one
 line pass through insertion, the ready, pick and candidate stages and the two
-column commands of the first, and the second is then woken. The front end
-depth of 12 cycles holds a two-beat read from its AR handshake to its last R
-beat.
+column commands of the first, and the second is then woken.
+
+The front end depth of 12 cycles holds two two-beat reads that fill the
+4-entry ROB and four bursts that then fill the AR queue, with the address
+register live from cycle 3. It also holds a two-beat read from its AR
+handshake to its last R beat, a two-beat write and its B, and a read of the
+same line and ID after that B. ``fe_bound`` checks the response time as the
+age of each open burst against the limit of the interface specification, with
+D = 3, so 13 + 3 + 4n cycles for a read and 6 + 4n for a write. The master
+never holds RREADY or BREADY low for two cycles while a response is offered,
+and the back end takes a request at the latest in the cycle after it is
+offered and returns each line within 3 cycles of taking it. Its depth of 28
+cycles holds the limit of a two-beat read whose AR handshake is in cycle 3,
+the earliest one (24 cycles), and that of a two-beat write. With a limit cut
+to 1 + 3 + 4n cycles on a copy of the harness, the task fails at step 12.
 
 Simulation
 ----------
@@ -214,16 +239,22 @@ task               result    time    reached
 ``sched_cover``    PASS      243 s   every case
 ``timing_bmc``     PASS      482 s   depth 7
 ``timing_cover``   PASS      523 s   every case
-``fe_bmc``         PASS      739 s   depth 12
-``fe_cover``       PASS      277 s   every case
+``fe_bmc``         PASS      197 s   depth 12
+``fe_bound``       PASS      213 s   depth 28
+``fe_cover``       PASS      132 s   every case, the last at step 11
 =================  ========  ======  ==============================================
+
+The three front end rows come from a later run of those tasks alone, all three
+at once, on the same machine under a load average of 40 to 80.
 
 In an earlier run under a heavier load, ``timing_deep`` (then the default
 timing task) reached step 7 of 10 within its 600 s.
 
 The induction step of ``timing_prove``, run on its own under that load,
-had not decided after 18 minutes. ``fe_bound`` reached
-step 13 of 20 in 27 minutes. With the planted fault of an urgent refresh that
+had not decided after 18 minutes. ``fe_bound`` with two bursts of each
+direction and a depth of 36 reached step 13 within its 600 s in the ``abc
+bmc3`` engine, and ``abc pdr`` had not decided by then either, so the task
+holds one burst of each direction. With the planted fault of an urgent refresh that
 waits one debt too long (``debt > limit`` for ``debt >= limit`` in
 ``thb_refresh_pc``, on a copy of the RTL), ``refresh_prove`` fails.
 
@@ -247,11 +278,16 @@ bounded run (``timing_deep``) do not finish within the time limit, so in CI the
 timing table is proved for the first 7 cycles only, which misses the longest
 rule at formal size (the 14-slot WRA to ACT chain) and a second tFAW window.
 The scheduler and front end proofs are bounded and shallow, and neither closes
-by induction. The front end harness accepts at most three bursts in each
-direction in a run, each of one or two beats.
+by induction. ``fe_bmc`` accepts at most eight read and three write bursts in a
+run, each of one or two beats, with 4-entry front end buffers, and it follows
+them for 12 cycles.
 
-The response-time task ``fe_bound`` reaches the limit of a lone burst only,
-and it does not finish within the time limit, so it is not a default task. The
-no-loss half of "exactly once" is therefore checked in CI only by
-``a_nothing_lost`` in simulation, which detects a response that never comes
-but does not check the response time.
+The response-time task ``fe_bound`` checks one read and one write burst of up
+to two beats, with 8-entry buffers, whose limits fall within its 28 cycles. It
+never has a younger read burst queued ahead of an older one, so the 7 cycles
+that the read limit allows for younger beats are not exercised by the proof.
+A burst accepted late in a run, whose limit falls past the depth, is not
+checked. In simulation ``a_nothing_lost`` detects a response that never comes,
+with a fixed limit, and the ROB assertions ``send_oldest_ready`` and
+``bypass_oldest_ready`` check the oldest-first order on which the read limit
+rests.

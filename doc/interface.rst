@@ -163,13 +163,21 @@ scheduler takes a line request at the latest in the cycle after it is offered,
 every read line arrives within D cycles of the cycle in which its request was
 taken, and RREADY and BREADY are never low in two consecutive cycles while
 RVALID or BVALID is high. The last R beat of a read burst is then handed over
-within 6 + D + 4n cycles of its AR handshake, and the B of a write burst within
+within 13 + D + 4n cycles of its AR handshake, and the B of a write burst within
 6 + 4n cycles of its last W handshake. Here n is the number of beats of the
 burst plus the beats still owed to older bursts of the same direction when
 the count starts. Each of these beats costs at most one line request and one
 R beat or B, each of which can wait one cycle, which gives the factor 4. The
 constant 6 covers the address register, the ROB or WDB allocation, the R or B
 register and three cycles of pipelining.
+
+Read lines of different IDs can arrive in any order. Of the lines that are
+ready and next for their ID, the front end returns the oldest in AR order
+first, so a younger beat goes ahead of a line only if it was already queued
+for R when the line became ready. Up to three such beats can be queued, and
+they cost two cycles each. A line that arrives while R is idle but cannot
+bypass the ROB, because another line arrives with it, is found a cycle later.
+These give the 7 cycles by which the read constant exceeds the write constant.
 
 Ordering
 ~~~~~~~~
