@@ -6,8 +6,8 @@
 # bmc checks that every burst is answered at most once, to its own ID and in its own order, with
 # 4-entry buffers and up to eight reads and three writes. Its depth of 12 cycles holds two two-beat
 # reads that fill the ROB and four bursts behind them that fill the AR queue (the address register
-# is live from cycle 3, the ROB is full from cycle 9 and the AR queue from cycle 10), and a read of
-# the line and ID of a write after its B. The cover task reaches each of these.
+# is live from cycle 3, and the cover trace has both full at step 9), and a read of the line and ID
+# of a write after its B. The cover task reaches each of these by step 11.
 #
 # bound checks the response time of the interface specification with 8-entry buffers and one burst
 # of each direction in a run. The back end takes a request at the latest in the cycle after it is
