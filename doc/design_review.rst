@@ -238,9 +238,11 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        line can go. The read bound becomes 13 + D + 4n, whose 7 further cycles
        cover three younger beats already queued and a line that cannot bypass.
      - ``test_dr22_rob_behind_bypass`` (passes on the RTL before and after
-       the fix, with 11 cycles of margin on 6 + D + 4n), the ROB assertions
-       ``send_oldest_ready`` and ``bypass_oldest_ready`` in every test, and
-       ``fe_bound`` for one burst of each direction
+       the fix, with 11 cycles of margin on 6 + D + 4n, and the fix shortens
+       its longest read from 47 to 38 cycles, and from 326 to 259 with RREADY
+       low in every other cycle), the ROB assertions ``send_oldest_ready`` and
+       ``bypass_oldest_ready`` in every test, and ``fe_bound`` for one burst of
+       each direction
    * - DR-23
      - In per-bank mode a REFSB to the aged request's own bank delays its ACT
        by tRFCSB, which the U term of the age-cap bound L does not contain.
