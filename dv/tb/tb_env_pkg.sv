@@ -23,6 +23,7 @@ package tb_env_pkg;
     `include "tb_smoke.svh"
     `include "tb_targets.svh"
     `include "tb_tests_stream.svh"
+    `include "tb_tests_review.svh"
   endclass
 
   tb_env env = new();

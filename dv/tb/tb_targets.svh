@@ -273,6 +273,13 @@ task run_test(string name);
     "test_oldest_first_reads": test_oldest_first_reads();
     "test_age_cap_order": test_age_cap_order();
     "test_pc_fairness": test_pc_fairness();
+    "test_dr19_staged_writes_other_row": test_dr19_staged_writes_other_row();
+    "test_dr20_owner_under_hits": test_dr20_owner_under_hits();
+    "test_dr21_lone_aged_write": test_dr21_lone_aged_write();
+    "test_dr22_rob_behind_bypass": test_dr22_rob_behind_bypass();
+    "test_dr23_refsb_own_bank": test_dr23_refsb_own_bank();
+    "test_dr24_pull_in_at_hit": test_dr24_pull_in_at_hit();
+    "test_dr25_pre_in_act_slot": test_dr25_pre_in_act_slot();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");

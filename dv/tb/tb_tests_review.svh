@@ -1,0 +1,641 @@
+// review cases DR-19 to DR-25 and a stress run aimed at them
+
+// response time of the AXI port
+typedef struct {
+  tb_burst burst;
+  int beats;
+  longint start;
+  longint finish;
+  int seen;
+} response_record_t;
+
+response_record_t read_active[$];
+response_record_t read_finished[$];
+response_record_t write_active[$];
+response_record_t write_finished[$];
+tb_line_request read_lines[$];
+tb_burst writes_waiting_seen[$];
+tb_burst w_head_seen;
+bit response_watch_on = 1'b0;
+longint refresh_slots[NUM_PC][$];
+
+function void clear_responses();
+  read_active.delete();
+  read_finished.delete();
+  write_active.delete();
+  write_finished.delete();
+  read_lines.delete();
+  writes_waiting_seen.delete();
+  w_head_seen = null;
+  for (int pc = 0; pc < NUM_PC; pc++) refresh_slots[pc].delete();
+endfunction
+
+// one sample a cycle, taken at the falling edge after the handshakes of cycle now
+function void sample_responses(longint now);
+  int owed;
+
+  // a read burst accepted in this cycle owes its beats and those still owed to older bursts
+  foreach (model.reads_by_id[id]) begin
+    foreach (model.reads_by_id[id][k]) begin
+      tb_burst burst;
+      response_record_t record;
+      burst = model.reads_by_id[id][k];
+      if (longint'(burst.t_request) != now || burst.beats_seen != 0) continue;
+      owed = 0;
+      foreach (read_active[i]) owed += int'(read_active[i].burst.len) + 1 - read_active[i].seen;
+      record.burst = burst;
+      record.beats = owed + int'(burst.len) + 1;
+      record.start = now;
+      record.finish = -1;
+      record.seen = 0;
+      read_active.push_back(record);
+    end
+  end
+  for (int i = read_active.size() - 1; i >= 0; i--) begin
+    if (read_active[i].burst.beats_seen > int'(read_active[i].burst.len)) begin
+      read_active[i].finish = now;
+      read_finished.push_back(read_active[i]);
+      read_active.delete(i);
+    end else read_active[i].seen = read_active[i].burst.beats_seen;
+  end
+
+  // line requests, for the delay D of their reads
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    foreach (order.reads[pc][i]) begin
+      if (longint'(order.reads[pc][i].accepted) == now) read_lines.push_back(order.reads[pc][i]);
+    end
+  end
+
+  // the last W handshake of a burst starts its count
+  if (w_head_seen != null && (w_queue.size() == 0 || w_queue[0] != w_head_seen)) begin
+    response_record_t record;
+    owed = 0;
+    foreach (writes_waiting_seen[i]) begin
+      if (writes_waiting_seen[i] == w_head_seen) break;
+      owed += int'(writes_waiting_seen[i].len) + 1;
+    end
+    record.burst = w_head_seen;
+    record.beats = owed + int'(w_head_seen.len) + 1;
+    record.start = now;
+    record.finish = -1;
+    record.seen = 0;
+    write_active.push_back(record);
+  end
+  w_head_seen = (w_queue.size() != 0) ? w_queue[0] : null;
+  for (int i = write_active.size() - 1; i >= 0; i--) begin
+    if (write_active[i].burst.responded) begin
+      write_active[i].finish = longint'(write_active[i].burst.t_response);
+      write_finished.push_back(write_active[i]);
+      write_active.delete(i);
+    end
+  end
+  writes_waiting_seen = model.writes_in_order;
+
+  // refresh commands of each PC, by slot
+  for (int s = 0; s < NUM_SLOTS; s++) begin
+    thb_row_slot_t command;
+    command = vif.phy_req.row[s];
+    if (command.cmd inside {ROW_REF, ROW_REFSB})
+      refresh_slots[command.pc].push_back(2 * (now + 1) + s);
+  end
+endfunction
+
+task watch_responses();
+  while (response_watch_on) begin
+    @(negedge vif.clk);
+    sample_responses(longint'(cycle) - 1);
+  end
+endtask
+
+function void start_response_watch();
+  clear_responses();
+  if (response_watch_on) return;
+  response_watch_on = 1'b1;
+  fork
+    watch_responses();
+  join_none
+endfunction
+
+// A line arrives in the front end after the PHY cycle of its second slot word, the capture and
+// the ECC decode. D is the longest arrival of any line counted from two cycles after its AR
+// handshake, which is no earlier than the cycle in which the scheduler took the request.
+function int read_line_delay();
+  int delay;
+  delay = 0;
+  foreach (read_lines[i]) begin
+    longint arrival;
+    if (read_lines[i].last_slot < 0) continue;
+    arrival = (read_lines[i].last_slot + timing.rl + 1) / 2 + 3;
+    if (arrival - longint'(read_lines[i].burst.t_request) - 2 > delay)
+      delay = int'(arrival - longint'(read_lines[i].burst.t_request) - 2);
+  end
+  return delay;
+endfunction
+
+// last R beat within 6 + D + 4n of the AR handshake, B within 6 + 4n of the last W handshake
+task check_response_times(string what, bit check_writes = 1'b1);
+  int delay;
+  int late_reads;
+  int late_writes;
+  longint worst_read;
+  longint worst_write;
+  repeat (4) @(negedge vif.clk);
+  delay = read_line_delay();
+  late_reads = 0;
+  late_writes = 0;
+  worst_read = -1000000;
+  worst_write = -1000000;
+  foreach (read_finished[i]) begin
+    longint taken;
+    longint bound;
+    taken = read_finished[i].finish - read_finished[i].start;
+    bound = 6 + delay + 4 * read_finished[i].beats;
+    if (taken - bound > worst_read) worst_read = taken - bound;
+    if (taken > bound) begin
+      late_reads++;
+      if (late_reads <= 4)
+        $display(
+            "%s: read ID %0h addr %h, AR cycle %0d, last R beat %0d cycles later, bound %0d (D %0d, n %0d)",
+            what, read_finished[i].burst.id, read_finished[i].burst.addr, read_finished[i].start,
+            taken, bound, delay, read_finished[i].beats);
+    end
+  end
+  if (check_writes) begin
+    foreach (write_finished[i]) begin
+      longint taken;
+      longint bound;
+      taken = write_finished[i].finish - write_finished[i].start;
+      bound = 6 + 4 * write_finished[i].beats;
+      if (taken - bound > worst_write) worst_write = taken - bound;
+      if (taken > bound) begin
+        late_writes++;
+        if (late_writes <= 4)
+          $display(
+              "%s: write ID %0h addr %h, last W cycle %0d, B %0d cycles later, bound %0d (n %0d)",
+              what, write_finished[i].burst.id, write_finished[i].burst.addr,
+              write_finished[i].start, taken, bound, write_finished[i].beats);
+      end
+    end
+  end
+  $display(
+      "%s: %0d read bursts and %0d writes timed, D %0d cycles, worst margin %0d and %0d cycles, %0d and %0d late",
+      what, read_finished.size(), write_finished.size(), delay, -worst_read, -worst_write,
+      late_reads, late_writes);
+  expect_true(read_finished.size() > 0, $sformatf("%s: no read response was timed", what));
+  expect_true(!check_writes || write_finished.size() > 0, $sformatf(
+              "%s: no write response was timed", what));
+  expect_true(read_active.size() == 0 && (!check_writes || write_active.size() == 0), $sformatf(
+              "%s: %0d reads and %0d writes never completed", what, read_active.size(),
+              write_active.size()));
+  expect_true(late_reads == 0, $sformatf(
+              "%s: %0d read bursts past the response-time bound", what, late_reads));
+  expect_true(late_writes == 0, $sformatf(
+              "%s: %0d write bursts past the response-time bound", what, late_writes));
+endtask
+
+// U of the refresh section, in slots
+function int refresh_close_bound(bit per_bank);
+  int close_time;
+  close_time = timing.tccd + ((timing.trtp > timing.wl + 2 + timing.twr) ? timing.trtp :
+      timing.wl + 2 + timing.twr);
+  if (timing.tras > close_time) close_time = timing.tras;
+  return close_time + timing.trp + (per_bank ? timing.trrefd : timing.trfc) + timing.tccd + 17;
+endfunction
+
+// The age cap bound of one request that waits: from the later of its aged cycle and the last
+// column command of every older request of its PC, plus U for each refresh of the PC on the way.
+task aged_first_command(tb_line_request request, longint entry, string what, bit per_bank = 1'b0,
+                        int limit = 4000);
+  longint settled;
+  longint aged;
+  longint start;
+  longint first_cycle;
+  longint bound;
+  int pc;
+  int waited;
+  int refreshes;
+  pc = request.location.pc;
+  aged = entry + age_cap;
+  settled = -1;
+  waited = 0;
+  while (request.first_slot < 0 && waited < limit) begin
+    bit older;
+    @(negedge vif.clk);
+    waited++;
+    older = 1'b0;
+    foreach (order.reads[pc][i])
+    if (order.reads[pc][i].sequence_number < request.sequence_number) older = 1'b1;
+    foreach (order.writes[pc][i])
+    if (order.writes[pc][i].sequence_number < request.sequence_number) older = 1'b1;
+    if (older) settled = longint'(cycle);
+  end
+  expect_true(request.first_slot >= 0, $sformatf(
+              "%s: no column command within %0d cycles", what, limit));
+  if (request.first_slot < 0) return;
+  start = (settled > aged) ? settled : aged;
+  refreshes = 0;
+  foreach (refresh_slots[pc][i])
+  if (refresh_slots[pc][i] >= 2 * start && refresh_slots[pc][i] <= request.first_slot) refreshes++;
+  first_cycle = request.first_slot / 2;
+  bound = start + age_cap_bound(request.is_write) + (refreshes * refresh_close_bound(per_bank) + 1) / 2;
+  $display(
+      "%s: entered cycle %0d, aged %0d, older requests done %0d, first column command in cycle %0d, %0d refreshes on the way, bound cycle %0d",
+      what, entry, aged, settled, first_cycle, refreshes, bound);
+  expect_true(first_cycle <= bound, $sformatf(
+              "%s: first column command in cycle %0d, %0d cycles past the age cap bound", what,
+              first_cycle, first_cycle - bound));
+endtask
+
+// the line request of a burst that has just been accepted
+function tb_line_request request_of(tb_burst burst);
+  int pc;
+  tb_location_t location;
+  location = decode_line(longint'(burst.addr) >> LINE_OFFSET_WIDTH);
+  pc = location.pc;
+  if (burst.is_write) begin
+    foreach (order.writes[pc][i]) if (order.writes[pc][i].burst == burst) return order.writes[pc][i];
+  end else begin
+    foreach (order.reads[pc][i]) if (order.reads[pc][i].burst == burst) return order.reads[pc][i];
+  end
+  return null;
+endfunction
+
+// DR-19: twelve writes to row X of bank 3 take every staging line of PC0 while row Y is open,
+// then a write U to row Y arrives without a staging line. In the first round a write to row Y
+// has just opened it, so tRAS and write recovery hold the PRE back until U has arrived. In the
+// second a chain of reads hits row Y, and the high watermark is above the thirteen writes, so
+// write mode starts only when the reads are done.
+task staged_writes_round(bit with_reads);
+  tb_burst late_write;
+  longint unsigned row_y;
+  longint unsigned row_x;
+  string what;
+  what = with_reads ? "staged writes behind reads to row Y" : "staged writes behind a write to row Y";
+  default_settings();
+  refresh_enable = 1'b0;
+  if (with_reads) wr_high = 16;
+  apply_reset(10);
+  initialize();
+  order.start(age_cap, 1'b0);
+  row_y = line_address(1'b0, 3, 40, 0);
+  row_x = line_address(1'b0, 3, 80, 0);
+  if (with_reads) begin
+    read_line(row_y, 1);
+    wait_idle(4000, "row Y opening read");
+    repeat (50) @(posedge vif.clk);
+    send_read(make_burst(1'b0, 2, row_y + 128 * 13, 63, 6, BURST_FIXED));
+  end else write_line(row_y + 128 * 14, 3);
+  for (int i = 0; i < 12; i++) write_line(row_x + 128 * i, 4);
+  late_write = make_burst(1'b1, 5, row_y + 128 * 12, 0, 6, BURST_INCR);
+  send_write(late_write);
+  wait_issued(late_write, 3000);
+  wait_idle(3000, what);
+  send_read(make_burst(1'b0, 6, row_x, 15, 6, BURST_INCR));
+  read_line(row_y + 128 * 12, 7);
+  wait_idle(3000, {what, ", read back"});
+  check_device_image();
+endtask
+
+task test_dr19_staged_writes_other_row();
+  staged_writes_round(1'b0);
+  staged_writes_round(1'b1);
+endtask
+
+// DR-20: an aged read owns a bank open to another row while younger hits keep arriving
+task test_dr20_owner_under_hits();
+  tb_burst owner_burst;
+  tb_line_request owner;
+  bit stream_done;
+  int bank;
+  default_settings();
+  refresh_enable = 1'b0;
+  age_cap = 64;
+  apply_reset(10);
+  initialize();
+  order.start(age_cap, 1'b0);
+  bank = 6;
+  order.watch_pc = 0;
+  order.watch_bank = bank;
+  order.bank_log.delete();
+  start_response_watch();
+  stream_done = 1'b0;
+  fork
+    begin
+      int n;
+      n = 0;
+      while (!stream_done) begin
+        send_read(make_burst(1'b0, 8 + n % 8, line_address(1'b0, bank, 100, n % 16) +
+                             32 * (n % 2), 0, 5, BURST_INCR));
+        n++;
+        while (ar_queue.size() > 1 || model.outstanding_reads > 16) @(posedge vif.clk);
+      end
+    end
+    begin
+      repeat (200) @(posedge vif.clk);
+      owner_burst = make_burst(1'b0, 1, line_address(1'b0, bank, 300, 5), 0, 6, BURST_INCR);
+      send_read(owner_burst);
+      wait_accepted(owner_burst);
+      owner = request_of(owner_burst);
+      expect_true(owner != null, "no line request for the aged read");
+      if (owner != null)
+        aged_first_command(owner, longint'(owner_burst.t_request) + 2, "aged read under hits");
+      repeat (300) @(posedge vif.clk);
+      stream_done = 1'b1;
+    end
+  join
+  wait_idle(6000, "hit stream and aged read");
+  if (owner != null && owner.first_slot >= 0)
+    check_owner(owner, longint'(owner_burst.t_request) + 2 + age_cap + 8, "aged read under hits");
+  check_response_times("aged read under hits", 1'b0);
+endtask
+
+// DR-21: a lone aged write forces write mode while an aged read waits, and no other write or
+// RMW read exists to complete a batch
+task test_dr21_lone_aged_write();
+  tb_burst write_burst;
+  tb_burst read_burst;
+  tb_line_request aged_read;
+  bit stream_done;
+  default_settings();
+  refresh_enable = 1'b0;
+  age_cap = 32;
+  apply_reset(10);
+  initialize();
+  order.start(age_cap, 1'b0);
+
+  // bank 9 open to another row, so the write needs a PRE and an ACT
+  read_line(line_address(1'b0, 9, 21, 0), 1);
+  wait_idle(4000, "opening read");
+  stream_done = 1'b0;
+  fork
+    begin
+      int n;
+      n = 0;
+      while (!stream_done) begin
+        send_read(make_burst(1'b0, 0, line_address(1'b0, 5, 100, n % 16), 0, 6, BURST_INCR));
+        n++;
+        while (ar_queue.size() > 1 || model.outstanding_reads > 8) @(posedge vif.clk);
+      end
+    end
+    begin
+      repeat (100) @(posedge vif.clk);
+      write_burst = make_burst(1'b1, 2, line_address(1'b0, 9, 20, 4), 0, 5, BURST_INCR);
+      send_write(write_burst);
+      read_burst = make_burst(1'b0, 3, line_address(1'b0, 5, 200, 6), 0, 6, BURST_INCR);
+      send_read(read_burst);
+      wait_accepted(read_burst);
+      aged_read = request_of(read_burst);
+      expect_true(aged_read != null, "no line request for the aged read");
+      if (aged_read != null)
+        aged_first_command(aged_read, longint'(read_burst.t_request) + 2,
+                           "aged read behind a lone aged write");
+      wait_issued(write_burst, 2000);
+      repeat (100) @(posedge vif.clk);
+      stream_done = 1'b1;
+    end
+  join
+  wait_idle(4000, "lone aged write and aged read");
+  read_line(line_address(1'b0, 9, 20, 4), 4);
+  wait_idle(4000, "read back");
+  check_device_image();
+endtask
+
+// DR-22: single-beat reads of rotating IDs, one AR a cycle, all row hits on both PCs, so the R
+// register is busy in every cycle and lines that meet a busy R register wait in the ROB
+task test_dr22_rob_behind_bypass();
+  default_settings();
+  refresh_enable = 1'b0;
+  apply_reset(10);
+  initialize();
+  order.start(age_cap, 1'b0);
+  for (int pc = 0; pc < NUM_PC; pc++)
+  for (int bank = 0; bank < 4; bank++) read_line(line_address(1'(pc), bank, 10, 0), 1);
+  wait_idle(4000, "row opening reads");
+  start_response_watch();
+  for (int i = 0; i < 3000; i++) begin
+    read_line(line_address(1'(i % 2), (i / 2) % 4, 10, (i / 8) % 16), 16 + i % 200);
+    while (ar_queue.size() > 2) @(posedge vif.clk);
+  end
+  wait_idle(20000, "single-beat read stream");
+  check_response_times("single-beat read stream", 1'b0);
+endtask
+
+// DR-23: in per-bank mode every refresh is urgent at once, and the bank that a hit stream keeps
+// open is the last of each round, so its REFSB meets an aged read to another row of it
+task refsb_own_bank(int refresh_cycles, int aged_offset);
+  int bank;
+  int waited;
+  int owed;
+  bit stream_done;
+  tb_burst aged_burst;
+  tb_line_request aged;
+  string what;
+  bank = 5;
+  what = $sformatf("aged read, tRFCSB %0d, aged %0d cycles from the rise", refresh_cycles,
+                   aged_offset);
+
+  stream_done = 1'b0;
+  fork
+    begin
+      int n;
+      n = 0;
+      while (!stream_done) begin
+        send_read(make_burst(1'b0, (n % 4 == 3) ? 3 : 0, line_address(1'b0, bank, 100, $urandom_range(
+                             0, 15)) + 32 * $urandom_range(0, 1), 0, 5, BURST_INCR));
+        n++;
+        while (ar_queue.size() > 1) @(posedge vif.clk);
+      end
+    end
+    begin
+      // wait for the round to come down to the stream's bank
+      waited = 0;
+      owed = 0;
+      while (waited < 8000) begin
+        owed = 0;
+        for (int b = 0; b < num_banks; b++) if (!rules.refreshed_in_round[0][b]) owed++;
+        if (owed == 1 && !rules.refreshed_in_round[0][bank]) break;
+        @(posedge vif.clk);
+        waited++;
+      end
+      expect_true(owed == 1 && !rules.refreshed_in_round[0][bank], $sformatf(
+                  "%s: the round never came down to bank %0d alone", what, bank));
+      wait_phase(0, aged_offset - age_cap - 2, 2);
+      aged_burst = make_burst(1'b0, 1, line_address(1'b0, bank, 300 + aged_offset + 20, 7), 0, 6,
+                              BURST_INCR);
+      send_read(aged_burst);
+      wait_accepted(aged_burst);
+      aged = request_of(aged_burst);
+      expect_true(aged != null, {what, ": no line request"});
+      if (aged != null) begin
+        aged_first_command(aged, longint'(aged_burst.t_request) + 2, what, 1'b1);
+        if (rules.last_refsb[0][bank] >= 2 * (longint'(aged_burst.t_request) + 2 + age_cap) &&
+            rules.last_refsb[0][bank] <= aged.first_slot)
+          own_bank_refreshes++;
+      end
+      repeat (50) @(posedge vif.clk);
+      stream_done = 1'b1;
+    end
+  join
+  wait_idle(6000, what);
+endtask
+
+int own_bank_refreshes;
+
+task test_dr23_refsb_own_bank();
+  int offsets[$];
+  offsets = '{-12, -4, 0, 4};
+  own_bank_refreshes = 0;
+  foreach (offsets[k]) begin
+    for (int setting = 0; setting < 2; setting++) begin
+      default_settings();
+      refresh_per_bank = 1'b1;
+      refresh_postpone = 1;
+      refresh_pull_in = 0;
+      age_cap = 64;
+      if (setting == 1) timing.trfcsb = 600;
+      apply_reset(10);
+      initialize();
+      order.start(age_cap, 1'b0);
+      start_response_watch();
+      refsb_own_bank(timing.trfcsb, offsets[k]);
+    end
+  end
+  $display("REFSB to the aged read's own bank while it waited: %0d of %0d runs",
+           own_bank_refreshes, 2 * offsets.size());
+  expect_true(own_bank_refreshes > 0, "no REFSB to the aged read's own bank while it waited");
+endtask
+
+// DR-24: all-bank pull-ins around an AR handshake of a read that hits an open row
+task test_dr24_pull_in_at_hit();
+  int budget;
+  int measured;
+  int met;
+  int worst;
+  default_settings();
+  apply_reset(10);
+  initialize();
+  budget = (timing.rl + 1) / 2 + 10;
+  measured = 0;
+  met = 0;
+  worst = 0;
+  repeat (2000) @(posedge vif.clk);
+  for (int offset = -6; offset <= 6; offset++) begin
+    longint unsigned address;
+    longint unsigned accepted;
+    longint rise;
+    int latency;
+    int waited;
+    bit hit;
+    int debt;
+    address = line_address(1'b0, 2, 77, 0);
+
+    // close the bank under closed paging, so that pull-ins can bring the debt down again
+    page_policy = PAGE_CLOSED;
+    reg_write(REG_SCHED0, {16'(age_cap), 14'd0, 2'(page_policy)});
+    read_line(address + 64 * 30, 1);
+    wait_idle(4000, "bank closing read");
+    wait_phase(0, -150, 0);
+    page_policy = PAGE_OPEN;
+    reg_write(REG_SCHED0, {16'(age_cap), 14'd0, 2'(page_policy)});
+    read_line(address, 1);
+    wait_idle(4000, "row opening read");
+    rise = longint'(cycle) + cycles_to_rise(0);
+    wait_phase(0, offset, 2);
+    accepted = ar_count;
+    read_line(address + 128 * (1 + (offset + 6) % 14), 2);
+    while (ar_count == accepted) @(negedge vif.clk);
+    debt = rules.debt[0];
+    hit = rules.open[0][2] && rules.open_row[0][2] == 77 && debt <= 0;
+    waited = 0;
+    while (vif.r_valid !== 1'b1 && waited < 2000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    latency = int'(cycle - last_ar_cycle);
+    $display(
+        "pull-in at a hit: AR handshake %0d cycles from the debt rise, debt %0d, row %s, first RVALID after %0d cycles, budget %0d",
+        longint'(last_ar_cycle) - rise, debt, rules.open[0][2] ? "open" : "closed", latency,
+        budget);
+    if (hit) begin
+      measured++;
+      if (latency > worst) worst = latency;
+      if (longint'(last_ar_cycle) - rise >= -2 && longint'(last_ar_cycle) - rise <= 2) met++;
+      expect_true(latency <= budget, $sformatf(
+                  "read hitting an open row, AR %0d cycles from the debt rise: first RVALID after %0d cycles, target %0d",
+                  longint'(last_ar_cycle) - rise, latency, budget));
+    end
+    wait_idle(4000, "read at the pull-in");
+  end
+  $display("pull-in at a hit: %0d reads hit an open row with no refresh due, %0d within 2 cycles of the rise, worst %0d",
+           measured, met, worst);
+  expect_true(met >= 3, $sformatf(
+              "only %0d reads hit an open row with no refresh due within 2 cycles of a debt rise",
+              met));
+endtask
+
+// DR-25: ACT-bound traffic of both PCs under open paging, so scheduler PREs compete with the
+// ACTs for the row slots
+task test_dr25_pre_in_act_slot();
+  longint unsigned pre_count;
+  bit running;
+  default_settings();
+  refresh_enable = 1'b0;
+  page_policy = PAGE_OPEN;
+  timing.trrd = 2;
+  timing.tfaw = 8;
+  timing.tras = 8;
+  timing.trc = 20;
+  timing.trp = 6;
+  timing.trcd = 6;
+  apply_reset(10);
+  initialize();
+  order.start(age_cap, 1'b0);
+  order.turns_on = 1'b1;
+  pre_count = 0;
+  running = 1'b1;
+  fork
+    while (running) begin
+      @(negedge vif.clk);
+      for (int s = 0; s < NUM_SLOTS; s++) if (vif.phy_req.row[s].cmd == ROW_PRE) pre_count++;
+    end
+    begin
+      fork
+        for (int i = 0; i < 3000; i++) begin
+          read_line(line_address(1'($urandom_range(0, 1)), $urandom_range(0, num_banks - 1),
+                                 $urandom_range(0, 63), $urandom_range(0, 15)), i % 4);
+          while (ar_queue.size() > 4) @(posedge vif.clk);
+        end
+        for (int i = 0; i < 3000; i++) begin
+          write_line(line_address(1'($urandom_range(0, 1)), $urandom_range(0, num_banks - 1),
+                                  64 + $urandom_range(0, 63), $urandom_range(0, 15)), 4 + i % 4);
+          while (aw_queue.size() > 4) @(posedge vif.clk);
+        end
+      join
+      wait_idle(40000, "ACT-bound traffic under open paging");
+
+      // four banks a PC, so nearly every request needs a PRE before its ACT
+      fork
+        for (int i = 0; i < 2000; i++) begin
+          read_line(line_address(1'($urandom_range(0, 1)), $urandom_range(0, 3),
+                                 $urandom_range(0, 255), $urandom_range(0, 15)), i % 4);
+          while (ar_queue.size() > 4) @(posedge vif.clk);
+        end
+        for (int i = 0; i < 2000; i++) begin
+          write_line(line_address(1'($urandom_range(0, 1)), $urandom_range(0, 3),
+                                  256 + $urandom_range(0, 255), $urandom_range(0, 15)), 4 + i % 4);
+          while (aw_queue.size() > 4) @(posedge vif.clk);
+        end
+      join
+      wait_idle(40000, "ACT-bound traffic to four banks");
+      running = 1'b0;
+    end
+  join
+  $display(
+      "PRE against ACTs: both offered an allowed ACT in %0d cycles, longest run %0d, widest difference %0d, %0d PREs",
+      order.turns[0].cycles_held, order.turns[0].longest_run, order.turns[0].worst, pre_count);
+  expect_true(order.turns[0].cycles_held >= 1000, $sformatf(
+              "both PCs offered allowed ACTs in only %0d cycles, the case needs 1000 or more",
+              order.turns[0].cycles_held));
+  expect_true(pre_count >= 1000, $sformatf("only %0d scheduler PREs", pre_count));
+  check_device_image();
+endtask
