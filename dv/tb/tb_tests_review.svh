@@ -324,10 +324,10 @@ task test_dr20_owner_under_hits();
       int n;
       n = 0;
       while (!stream_done) begin
-        send_read(make_burst(1'b0, 8 + n % 8, line_address(1'b0, bank, 100, n % 16) +
-                             32 * (n % 2), 0, 5, BURST_INCR));
+        send_read(make_burst(1'b0, 8 + n % 8, line_address(1'b0, bank, 100, $urandom_range(0, 15)
+                             ) + 32 * $urandom_range(0, 1), 0, 5, BURST_INCR));
         n++;
-        while (ar_queue.size() > 1 || model.outstanding_reads > 16) @(posedge vif.clk);
+        while (ar_queue.size() > 1) @(posedge vif.clk);
       end
     end
     begin
@@ -337,8 +337,11 @@ task test_dr20_owner_under_hits();
       wait_accepted(owner_burst);
       owner = request_of(owner_burst);
       expect_true(owner != null, "no line request for the aged read");
-      if (owner != null)
+      if (owner != null) begin
         aged_first_command(owner, longint'(owner_burst.t_request) + 2, "aged read under hits");
+        expect_true(owner.first_slot / 2 >= longint'(owner_burst.t_request) + 2 + age_cap,
+                    "the read under hits issued before it was aged, so the case was not built");
+      end
       repeat (300) @(posedge vif.clk);
       stream_done = 1'b1;
     end
@@ -381,6 +384,8 @@ task test_dr21_lone_aged_write();
       repeat (100) @(posedge vif.clk);
       write_burst = make_burst(1'b1, 2, line_address(1'b0, 9, 20, 4), 0, 5, BURST_INCR);
       send_write(write_burst);
+      wait_accepted(write_burst);
+      repeat (4) @(posedge vif.clk);
       read_burst = make_burst(1'b0, 3, line_address(1'b0, 5, 200, 6), 0, 6, BURST_INCR);
       send_read(read_burst);
       wait_accepted(read_burst);
@@ -390,6 +395,13 @@ task test_dr21_lone_aged_write();
         aged_first_command(aged_read, longint'(read_burst.t_request) + 2,
                            "aged read behind a lone aged write");
       wait_issued(write_burst, 2000);
+
+      // both were aged and waiting at once
+      expect_true(write_burst.last_column_slot / 2 >= longint'(write_burst.t_request) + 1 + age_cap,
+                  "the lone write issued before it was aged, so the case was not built");
+      expect_true(aged_read != null && write_burst.last_column_slot / 2 >=
+                  longint'(read_burst.t_request) + 2 + age_cap,
+                  "the lone write issued before the read was aged, so the case was not built");
       repeat (100) @(posedge vif.clk);
       stream_done = 1'b1;
     end
