@@ -118,17 +118,31 @@ endfunction
 
 // A line arrives in the front end after the PHY cycle of its second slot word, the capture and
 // the ECC decode. D is the longest arrival of any line counted from two cycles after its AR
-// handshake, which is no earlier than the cycle in which the scheduler took the request.
+// handshake, which is no earlier than the cycle in which the scheduler took the request. A
+// forwarded read that is still waiting for its burst can be given the RD of a younger read of
+// its line, so a RD after the burst's last R beat is not counted.
 function int read_line_delay();
   int delay;
+  longint finish[tb_burst];
+  tb_line_request worst_line;
   delay = 0;
+  worst_line = null;
+  foreach (read_finished[i]) finish[read_finished[i].burst] = read_finished[i].finish;
   foreach (read_lines[i]) begin
     longint arrival;
     if (read_lines[i].last_slot < 0) continue;
+    if (finish.exists(read_lines[i].burst) && read_lines[i].last_slot / 2 > finish[read_lines[i].burst])
+      continue;
     arrival = (read_lines[i].last_slot + timing.rl + 1) / 2 + 3;
-    if (arrival - longint'(read_lines[i].burst.t_request) - 2 > delay)
+    if (arrival - longint'(read_lines[i].burst.t_request) - 2 > delay) begin
       delay = int'(arrival - longint'(read_lines[i].burst.t_request) - 2);
+      worst_line = read_lines[i];
+    end
   end
+  if (worst_line != null)
+    $display("longest read line: line %h of PC%0d bank %0d row %0d, AR cycle %0d, first RD cycle %0d",
+             worst_line.line, worst_line.location.pc, worst_line.location.bank,
+             worst_line.location.row, worst_line.burst.t_request, worst_line.first_slot / 2);
   return delay;
 endfunction
 
@@ -649,5 +663,120 @@ task test_dr25_pre_in_act_slot();
               "both PCs offered allowed ACTs in only %0d cycles, the case needs 1000 or more",
               order.turns[0].cycles_held));
   expect_true(pre_count >= 1000, $sformatf("only %0d scheduler PREs", pre_count));
+  check_device_image();
+endtask
+
+// Stress aimed at the review cases, settings drawn from the seed: a small age cap, low
+// watermarks, ECC on, full writes and reads to half of the lines of three rows in two banks of
+// each PC, partial writes to the other half, refresh pull-ins in either refresh mode and TEMP
+// changes. Pending write lines stay below the queue depth, so the schedulers take every request
+// at once as the response-time bound assumes, and every response is timed against it.
+function longint unsigned stress_line(int banks[2], bit pc, int bank_index, int row, int col);
+  return line_address(pc, banks[bank_index], 40 + 7 * row, col);
+endfunction
+
+task test_review_stress();
+  int banks[2];
+  int operations;
+  longint unsigned temp_changes;
+  default_settings();
+  ecc_mode = 1'b1;
+  model.unwritten_known = 1'b0;
+  age_cap = $urandom_range(16, 64);
+  wr_high = $urandom_range(3, 10);
+  wr_low = $urandom_range(1, wr_high - 1);
+  wdb_high = $urandom_range(4, 16);
+  page_policy = thb_page_e'($urandom_range(0, 2));
+  refresh_per_bank = 1'($urandom_range(0, 1));
+  refresh_pull_in = $urandom_range(1, 8);
+  refresh_postpone = $urandom_range(1, 8);
+
+  // U stays below the shortest interval at the rate of 2, the fastest rate used here
+  timing.trefi = 2400;
+  for (int code = 0; code < NUM_TEMP_CODES; code++)
+    temp_rate[code] = thb_rate_e'($urandom_range(RATE_QUARTER, RATE_DOUBLE));
+  banks[0] = $urandom_range(0, num_banks - 1);
+  banks[1] = (banks[0] + $urandom_range(1, num_banks - 1)) % num_banks;
+  $display(
+      "stress: AGE_CAP %0d, WR_HIGH %0d, WR_LOW %0d, WDB_HIGH %0d, page policy %0d, %s refresh, pull-in %0d, postpone %0d, banks %0d and %0d",
+      age_cap, wr_high, wr_low, wdb_high, page_policy, refresh_per_bank ? "per-bank" : "all-bank",
+      refresh_pull_in, refresh_postpone, banks[0], banks[1]);
+  apply_reset(10);
+  initialize();
+
+  // every line starts written, so ECC reads have known data
+  for (int pc = 0; pc < NUM_PC; pc++)
+  for (int b = 0; b < 2; b++)
+  for (int row = 0; row < 3; row++)
+  for (int col = 0; col < 16; col++) write_line(stress_line(banks, 1'(pc), b, row, col), 1);
+  wait_idle(40000, "stress prefill");
+  settle_writes();
+  order.start(age_cap, 1'b0, 1'b0);
+  start_response_watch();
+
+  temp_changes = 0;
+  operations = 3000;
+  for (int i = 0; i < operations; i++) begin
+    int kind;
+    bit pc;
+    int b;
+    int row;
+    int col;
+    tb_burst burst;
+    kind = $urandom_range(0, 99);
+    pc = 1'($urandom_range(0, 1));
+    b = $urandom_range(0, 1);
+    row = $urandom_range(0, 2);
+    if (kind < 40) begin
+      // a burst of up to four lines alternates PCs, so it ends at most two columns further
+      col = $urandom_range(0, 5);
+      // Reads are full lines. A forwarded read stays with the order monitor until its burst
+      // completes, and a younger single-atom read of its line would be counted against it.
+      send_read(make_burst(1'b0, $urandom_range(0, 7), stress_line(banks, pc, b, row, col),
+                           $urandom_range(0, 3), 6, BURST_INCR));
+    end else if (kind < 65) begin
+      col = $urandom_range(0, 7);
+      send_write(make_burst(1'b1, $urandom_range(0, 7), stress_line(banks, pc, b, row, col), 0, 6,
+                            BURST_INCR));
+    end else if (kind < 95) begin
+      col = $urandom_range(8, 15);
+      if ($urandom_range(0, 1)) begin
+        burst = make_burst(1'b1, $urandom_range(0, 7), stress_line(banks, pc, b, row, col), 0, 6,
+                           BURST_INCR);
+        burst.fill(1'b0);
+      end else begin
+        int offset;
+        offset = $urandom_range(0, 7);
+        burst = make_burst(1'b1, $urandom_range(0, 7), stress_line(banks, pc, b, row, col) +
+                           8 * offset, $urandom_range(0, 7 - offset), 3, BURST_INCR);
+        burst.fill(1'($urandom_range(0, 1)));
+      end
+      send_write(burst);
+    end else begin
+      temp_level = 3'($urandom_range(0, NUM_TEMP_CODES - 1));
+      temp_changes++;
+    end
+
+    // the write queues never fill, so each request is taken when it is offered
+    while (ar_queue.size() > 4 || order.writes[0].size() + order.writes[1].size() + 4 * aw_queue.size()
+           > queue_depth - 8)
+      @(posedge vif.clk);
+    repeat ($urandom_range(0, 2)) @(posedge vif.clk);
+  end
+  wait_idle(60000, "stress traffic");
+  settle_writes();
+
+  // the partially written lines, read back through the decoder
+  for (int pc = 0; pc < NUM_PC; pc++)
+  for (int b = 0; b < 2; b++)
+  for (int row = 0; row < 3; row++)
+  send_read(make_burst(1'b0, 9, stress_line(banks, 1'(pc), b, row, 8), 7, 6, BURST_INCR));
+  wait_idle(20000, "stress read back");
+  check_response_times("stress");
+  $display("stress: %0d reads and %0d writes, %0d TEMP changes, %0d and %0d refreshes, debt reached %0d and %0d",
+           model.reads_done, model.writes_done, temp_changes, rules.refresh_commands[0],
+           rules.refresh_commands[1], rules.max_debt_seen[0], rules.max_debt_seen[1]);
+  expect_true(rules.refresh_commands[0] > 0 && rules.refresh_commands[1] > 0,
+              "no refresh during the stress run");
   check_device_image();
 endtask
