@@ -109,6 +109,9 @@ task write_stream(bit ecc, bit per_bank, string name, int warmup = 200);
   stream_pattern(base, 1 << 20, pattern, stream_window(), warmup, utilization);
   $display("REPORT %s: measured %0.3f%%, %0d and %0d refreshes in the window", name,
            100.0 * utilization, window_refreshes[0], window_refreshes[1]);
+
+  // the write figure with per-bank refresh has the bar of the read streaming target
+  if (per_bank) report_target(name, 100.0 * utilization, 90.0, 1'b1, "%");
   expect_true(rules.refresh_commands[0] > 0 && rules.refresh_commands[1] > 0,
               "no refresh in the run");
   if (per_bank)
