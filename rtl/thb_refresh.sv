@@ -48,7 +48,6 @@ module thb_refresh
   logic                                                  power_valid;
   thb_row_cmd_e                                          power_cmd;
   logic                                                  power_pc;
-  logic         [       NUM_REQ-1:0]                     locked;
   logic         [       NUM_REQ-1:0]                     issued;
   logic         [     REQ_WIDTH-1:0]                     owner;
   logic         [     REQ_WIDTH-1:0]                     pick;
@@ -212,7 +211,6 @@ module thb_refresh
       .req_valid    (power_valid),
       .req_cmd      (power_cmd),
       .req_pc       (power_pc),
-      .locked       (locked[REQ_POWER]),
       .issued       (issued[REQ_POWER]),
       .block_all    (block_all),
       .allow_units  (allow_units),
@@ -306,8 +304,6 @@ module thb_refresh
   end
 
   for (genvar index = 0; index < NUM_REQ; index++) begin : g_grant
-    assign locked[index] = (maint_cand.valid && owner == REQ_WIDTH'(index)) ||
-        (load && pick_valid && pick == REQ_WIDTH'(index));
     assign issued[index] = maint_issue && owner == REQ_WIDTH'(index);
   end
 

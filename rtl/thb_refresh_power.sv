@@ -15,7 +15,6 @@ module thb_refresh_power
     output logic         req_valid,
     output thb_row_cmd_e req_cmd,
     output logic         req_pc,
-    input  logic         locked,
     input  logic         issued,
     output logic         block_all,
     output logic         allow_units,
@@ -170,13 +169,14 @@ module thb_refresh_power
           state_next = PW_SRE;
         end
       end
-      // A debt that rises while the SRE waits sends the entry back to refresh first.
+      // A debt that rises while the SRE waits sends the entry back to refresh first. A request
+      // withdraws the SRE from the candidate register like a pull-in, so it never waits for tXS.
       PW_SRE: begin
         if (issued) begin
           state_next = PW_SELF_REF;
         end else if (sre_withdraw) begin
           state_next = PW_FLUSH;
-        end else if (sr_abort && !locked) begin
+        end else if (sr_abort) begin
           state_next = PW_ACTIVE;
         end
       end
@@ -291,7 +291,7 @@ module thb_refresh_power
         req_pc    = 1'b1;
       end
       PW_SRE: begin
-        req_valid = !sre_withdraw;
+        req_valid = !sre_withdraw && !sr_abort;
         req_cmd   = ROW_SRE;
       end
       PW_SRX:  req_cmd = ROW_SRX;
