@@ -531,11 +531,37 @@ abandons the entry, and a PREA that has not issued is withdrawn. The entry is
 tried again once the channel is idle. An SRE that has not issued when a debt
 becomes positive is withdrawn, and the refreshes are issued before it is
 offered again. An SRE carried in the cycle in which a debt rises stands,
-because the device refreshes itself and both debts restart at zero on SRX. It leaves self-refresh (SRX) when a request
+because the device refreshes itself and both debts restart at zero on SRX. An
+SRE that has not issued when a request arrives, when ``SR_REQ`` is cleared
+after it caused the entry, or when ``cattrip`` rises, is withdrawn as well, and
+the channel stays active. It leaves self-refresh (SRX) when a request
 arrives, or when ``SR_REQ`` is cleared if ``SR_REQ`` caused the entry. While in
 self-refresh the counters are held, and on SRX both debts and both counters
 restart at zero. If power-down is active when self-refresh is due, the channel
 leaves power-down first.
+
+For this rule a read arrives with its AR handshake and a write with its first W
+handshake. The SRE can still appear on ``phy_req`` up to the second cycle after
+the AR handshake of a read or the first cycle after the W handshake of a write,
+and none appears later while the request is outstanding. The SRE's wait is the
+time from the cycle after the last PREA, REF or REFSB of the entry appears on
+``phy_req`` to the cycle in which the SRE would appear. A lone request whose
+handshake falls in the SRE's wait, with neither debt positive from the
+handshake until its column command, meets these bounds, counted as in
+`Performance targets`_:
+
+=====================================  ====================================  ====================================
+request                                SRE withdrawn                         SRE on ``phy_req``
+=====================================  ====================================  ====================================
+read, first RVALID                     ceil((G + RL + tRCD)/2) + 10 cycles   ceil((S + RL + tRCD)/2) + 10 cycles
+full-line write, WR                    ceil((G + tRCD)/2) + 12 cycles        ceil((S + tRCD)/2) + 12 cycles
+partial write, ECC mode, WR            ceil((G + RL + tRCD)/2) + 20 cycles   ceil((S + RL + tRCD)/2) + 20 cycles
+=====================================  ====================================  ====================================
+
+G is tRP with ``CTRL.REF_EN`` at 0, and F (tRFC in all-bank mode, tRFCSB in
+per-bank mode) with it at 1. S is tCKE + tXS. With the reference timing set and
+refresh disabled the bounds are 30, 24 and 40 cycles when the SRE is withdrawn,
+and 180, 174 and 190 cycles when it appears.
 
 ``STATUS.POWER`` shows the new state from the cycle after the PDE or SRE
 appears on ``phy_req``, and returns to active in the cycle after the PDX or SRX
