@@ -8,6 +8,7 @@ module thb_refresh_pc
     input  logic                              rst_n,
     input  logic                              run,
     input  logic                              clear,
+    input  logic                              restart,
     input  logic                              allow,
     input  logic                              flush,
     input  logic                              pull_enable,
@@ -17,6 +18,7 @@ module thb_refresh_pc
     input  logic signed  [    DEBT_WIDTH-1:0] pull_in,
     input  logic         [  TIMING_WIDTH-1:0] tccd,
     input  logic         [     NUM_BANKS-1:0] bank_open,
+    input  logic         [     NUM_BANKS-1:0] bank_queued,
     input  logic                              sched_idle,
     output logic                              next_valid,
     output thb_row_cmd_e                      next_cmd,
@@ -35,7 +37,9 @@ module thb_refresh_pc
   localparam int unsigned BANK_WIDTH = $clog2(NUM_BANKS);
   localparam int unsigned SETTLE_WIDTH = TIMING_WIDTH;
   localparam int unsigned REQUEST_WIDTH = $bits(thb_row_cmd_e) + MAX_BANK_WIDTH;
-  localparam int unsigned QUIET_WIDTH = 4;
+  localparam int unsigned RECENCY_WIDTH = 4;
+  localparam int unsigned RECENCY_STEP_WIDTH = 3;
+  localparam int unsigned LEVELS = BANK_WIDTH;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -44,38 +48,44 @@ module thb_refresh_pc
     ST_REFRESH
   } state_e;
 
-  state_e                                             state;
-  logic         [INTERVAL_WIDTH-1:0]                  count;
-  logic                                               tick;
-  logic         [INTERVAL_WIDTH-1:0]                  count_next;
-  logic                                               refreshed;
-  logic                                               per_bank_q;
-  logic         [    BANK_WIDTH-1:0]                  target;
-  logic         [     NUM_BANKS-1:0]                  round_done;
-  logic         [     NUM_BANKS-1:0]                  pending_banks;
-  logic         [     NUM_BANKS-1:0]                  closed_pending;
-  logic         [    BANK_WIDTH-1:0]                  closed_pick;
-  logic         [    BANK_WIDTH-1:0]                  any_pick;
-  logic                                               closed_found;
-  logic         [     NUM_BANKS-1:0][QUIET_WIDTH-1:0] closed_cycles;
-  logic         [     NUM_BANKS-1:0]                  quiet;
-  logic         [     NUM_BANKS-1:0]                  quiet_pending;
-  logic         [    BANK_WIDTH-1:0]                  quiet_pick;
-  logic                                               quiet_found;
-  logic                                               targets_quiet;
-  logic         [    BANK_WIDTH-1:0]                  start_target;
-  logic                                               targets_closed;
-  logic                                               pull_ok;
-  logic                                               start;
-  logic         [  SETTLE_WIDTH-1:0]                  settle;
-  logic                                               target_open;
-  logic                                               req_valid;
-  thb_row_cmd_e                                       req_cmd;
-  logic         [MAX_BANK_WIDTH-1:0]                  req_bank;
-  logic                                               request_waiting;
-  logic         [ REQUEST_WIDTH-1:0]                  request_prev;
-  logic                                               raise;
-  logic                                               lower;
+  typedef logic [RECENCY_WIDTH-1:0] age_t;
+  typedef logic [BANK_WIDTH-1:0] bank_t;
+
+  state_e                                state;
+  logic         [    INTERVAL_WIDTH-1:0] count;
+  logic                                  tick;
+  logic         [    INTERVAL_WIDTH-1:0] count_next;
+  logic                                  refreshed;
+  logic                                  per_bank_q;
+  bank_t                                 target;
+  logic         [         NUM_BANKS-1:0] round_done;
+  logic         [         NUM_BANKS-1:0] pending_banks;
+  logic         [         NUM_BANKS-1:0] closed_pending;
+  logic         [         NUM_BANKS-1:0] free_banks;
+  logic         [         NUM_BANKS-1:0] free_closed;
+  logic         [         NUM_BANKS-1:0] choice_banks;
+  bank_t                                 closed_pick;
+  bank_t                                 any_pick;
+  bank_t                                 recent_pick;
+  logic                                  closed_found;
+  logic                                  free_found;
+  logic                                  free_closed_found;
+  logic         [RECENCY_STEP_WIDTH-1:0] age_step;
+  age_t         [         NUM_BANKS-1:0] age;
+  logic                                  targets_idle;
+  bank_t                                 start_target;
+  logic                                  targets_closed;
+  logic                                  pull_ok;
+  logic                                  start;
+  logic         [      SETTLE_WIDTH-1:0] settle;
+  logic                                  target_open;
+  logic                                  req_valid;
+  thb_row_cmd_e                          req_cmd;
+  logic         [    MAX_BANK_WIDTH-1:0] req_bank;
+  logic                                  request_waiting;
+  logic         [     REQUEST_WIDTH-1:0] request_prev;
+  logic                                  raise;
+  logic                                  lower;
 
   // interval timer
   assign count_next = count + INTERVAL_WIDTH'(NUM_SLOTS);
@@ -111,58 +121,81 @@ module thb_refresh_pc
   assign urgent = debt >= limit;
   assign pull_ok = debt > -pull_in;
 
-  // A bank counts as quiet once it has stayed closed for 2^QUIET_WIDTH - 1 cycles. A due refresh
-  // waits for quiet banks while requests are queued, because a bank that has only just been
-  // precharged is usually about to be activated for a row miss.
+  // Each bank's age counts the time since it last had a queued line, in steps of 8 cycles, and
+  // saturates at 15 steps.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      closed_cycles <= '0;
+      age_step <= '0;
+      age <= '1;
     end else begin
+      age_step <= age_step + 1'b1;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (bank_open[bank]) begin
-          closed_cycles[bank] <= '0;
-        end else if (!quiet[bank]) begin
-          closed_cycles[bank] <= closed_cycles[bank] + 1'b1;
+        if (bank_queued[bank]) begin
+          age[bank] <= '0;
+        end else if (age_step == '1 && age[bank] != '1) begin
+          age[bank] <= age[bank] + 1'b1;
         end
       end
-    end
-  end
-
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      quiet[bank] = closed_cycles[bank] == '1;
     end
   end
 
   // per-bank round
   assign pending_banks  = ~round_done;
   assign closed_pending = pending_banks & ~bank_open;
-  assign quiet_pending  = pending_banks & quiet;
+  assign free_banks     = pending_banks & ~bank_queued;
+  assign free_closed    = free_banks & ~bank_open;
 
   always_comb begin
     closed_found = 1'b0;
     closed_pick = '0;
-    quiet_found = 1'b0;
-    quiet_pick = '0;
     any_pick = '0;
     for (int bank = NUM_BANKS - 1; bank >= 0; bank--) begin
       if (closed_pending[bank]) begin
         closed_found = 1'b1;
-        closed_pick  = BANK_WIDTH'(bank);
-      end
-      if (quiet_pending[bank]) begin
-        quiet_found = 1'b1;
-        quiet_pick  = BANK_WIDTH'(bank);
+        closed_pick  = bank_t'(bank);
       end
       if (pending_banks[bank]) begin
-        any_pick = BANK_WIDTH'(bank);
+        any_pick = bank_t'(bank);
       end
     end
   end
 
+  assign free_found = free_banks != '0;
+  assign free_closed_found = free_closed != '0;
+  assign choice_banks = free_closed_found ? free_closed : free_banks;
+
+  // The most recently used free bank is the one a stream of sequential lines comes back to last,
+  // so the tree keeps the smaller age, and the lower bank on a tie.
   always_comb begin
-    if (quiet_found) begin
-      start_target = quiet_pick;
+    logic  [NUM_BANKS-1:0] valid;
+    age_t                  best_age [NUM_BANKS];
+    bank_t                 best_bank[NUM_BANKS];
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      valid[bank] = choice_banks[bank];
+      best_age[bank] = age[bank];
+      best_bank[bank] = bank_t'(bank);
+    end
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int node = 0; node < (NUM_BANKS >> (level + 1)); node++) begin
+        logic take_right;
+        take_right  = valid[2*node+1] && (!valid[2*node] || best_age[2*node+1] < best_age[2*node]);
+        valid[node] = valid[2*node] || valid[2*node+1];
+        if (take_right) begin
+          best_age[node]  = best_age[2*node+1];
+          best_bank[node] = best_bank[2*node+1];
+        end else begin
+          best_age[node]  = best_age[2*node];
+          best_bank[node] = best_bank[2*node];
+        end
+      end
+    end
+    recent_pick = best_bank[0];
+  end
+
+  // An urgent refresh with every owed bank queued falls back to a closed bank, then any.
+  always_comb begin
+    if (free_found) begin
+      start_target = recent_pick;
     end else if (closed_found) begin
       start_target = closed_pick;
     end else begin
@@ -170,8 +203,8 @@ module thb_refresh_pc
     end
   end
 
-  assign targets_closed = per_bank ? closed_found : (bank_open == '0);
-  assign targets_quiet  = per_bank ? quiet_found : (quiet == '1);
+  assign targets_closed = per_bank ? free_closed_found : (bank_open == '0);
+  assign targets_idle   = per_bank ? free_found : (bank_queued == '0);
 
   // start condition
   always_comb begin
@@ -180,7 +213,7 @@ module thb_refresh_pc
       if (flush) begin
         want = due;
       end else begin
-        want = urgent || (due && (targets_quiet || sched_idle)) ||
+        want = urgent || (due && (targets_idle || sched_idle)) ||
             (pull_enable && pull_ok && sched_idle && targets_closed);
       end
     end
@@ -246,7 +279,7 @@ module thb_refresh_pc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       round_done <= '0;
-    end else if (clear) begin
+    end else if (restart) begin
       round_done <= '0;
     end else if (refreshed && per_bank_q) begin
       if ((round_done | (NUM_BANKS'(1) << target)) == '1) begin
@@ -281,7 +314,7 @@ module thb_refresh_pc
     next_valid = req_valid && !issued && !withdraw;
     next_cmd   = req_cmd;
     next_bank  = req_bank;
-    if (state == ST_CLOSE && issued && !withdraw) begin
+    if (run && state == ST_CLOSE && issued && !withdraw) begin
       next_valid = 1'b1;
       next_cmd   = per_bank_q ? ROW_REFSB : ROW_REF;
     end
@@ -318,9 +351,20 @@ module thb_refresh_pc
   pull_in_only_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start && !due |-> sched_idle);
 
-  due_under_load_on_quiet_banks :
+  due_under_load_on_idle_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start && !urgent && !flush && !sched_idle |-> targets_quiet);
+      start && !urgent && !flush && !sched_idle |-> targets_idle);
+
+  per_bank_start_on_free_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && per_bank && free_found |-> !bank_queued[start_target] && !round_done[start_target]);
+
+  refresh_once_per_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refreshed && per_bank_q |-> !round_done[target]);
+
+  pull_in_closes_no_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_CLOSE && issued |-> debt > 0);
 
   withdrawn_pull_in_releases :
   assert property (@(posedge clk) disable iff (!rst_n) withdraw |=> !busy && block == '0);

@@ -196,6 +196,7 @@ module thb_top
       .temp       (phy_rsp.temp),
       .cattrip    (phy_rsp.cattrip),
       .bank_open  (bank_open),
+      .bank_queued(bank_queued),
       .fe_idle    (fe_idle),
       .sched_idle (sched_idle),
       .dp_idle    (dp_idle),

@@ -7,6 +7,7 @@ module thb_refresh_formal
     input logic      [TEMP_WIDTH-1:0]      temp,
     input logic                            cattrip,
     input logic      [    NUM_PC-1:0][3:0] bank_open,
+    input logic      [    NUM_PC-1:0][3:0] bank_queued,
     input logic                            fe_idle,
     input logic      [    NUM_PC-1:0]      sched_idle,
     input logic                            dp_idle,
@@ -144,14 +145,14 @@ module thb_refresh_formal
 
   // blocks, interrupts and the power status are not checked here
   // verilator lint_off UNUSEDSIGNAL
-  thb_row_cand_t                                  maint_cand;
-  thb_ref_stat_t                                  stat;
-  thb_irq_t                                       irq_event;
-  logic          [    NUM_PC-1:0][        NB-1:0] ref_block;
+  thb_row_cand_t                                      maint_cand;
+  thb_ref_stat_t                                      stat;
+  thb_irq_t                                           irq_event;
+  logic          [    NUM_PC-1:0][            NB-1:0] ref_block;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                           maint_issue;
-  logic          [WAIT_WIDTH-1:0]                 offer_wait;
-  bound_t                                         grant_bound;
+  logic                                               maint_issue;
+  logic          [WAIT_WIDTH-1:0]                     offer_wait;
+  bound_t                                             grant_bound;
 
   // maintenance grants
   // A command is granted at the latest when it has waited its share of the urgency bound, a PRE the
@@ -159,19 +160,23 @@ module thb_refresh_formal
   // cycles. The wait of a unit command counts from the cycle its unit raised the request, because
   // its legality depends only on earlier commands to its own pseudo-channel, and the wait of a
   // power command counts from its offer.
-  logic          [    NUM_PC-1:0]                 unit_valid;
-  thb_row_cmd_e  [    NUM_PC-1:0]                 unit_cmd;
-  logic          [    NUM_PC-1:0]                 unit_valid_prev;
-  thb_row_cmd_e  [    NUM_PC-1:0]                 unit_cmd_prev;
-  logic          [    NUM_PC-1:0][WAIT_WIDTH-1:0] unit_age;
-  logic          [    NUM_PC-1:0][WAIT_WIDTH-1:0] unit_wait;
-  logic                                           power_owned;
-  logic          [WAIT_WIDTH-1:0]                 cand_wait;
-  logic          [    NUM_PC-1:0]                 unit_run;
-  logic          [    NUM_PC-1:0]                 unit_busy;
-  logic          [    NUM_PC-1:0][TIMING_WIDTH-1:0] unit_settle;
+  logic          [    NUM_PC-1:0]                     unit_valid;
+  thb_row_cmd_e  [    NUM_PC-1:0]                     unit_cmd;
+  logic          [    NUM_PC-1:0]                     unit_valid_prev;
+  thb_row_cmd_e  [    NUM_PC-1:0]                     unit_cmd_prev;
+  logic          [    NUM_PC-1:0][    WAIT_WIDTH-1:0] unit_age;
+  logic          [    NUM_PC-1:0][    WAIT_WIDTH-1:0] unit_wait;
+  logic                                               power_owned;
+  logic          [WAIT_WIDTH-1:0]                     cand_wait;
+  logic          [    NUM_PC-1:0]                     unit_run;
+  logic          [    NUM_PC-1:0]                     unit_busy;
+  logic          [    NUM_PC-1:0][  TIMING_WIDTH-1:0] unit_settle;
   logic          [    NUM_PC-1:0][INTERVAL_WIDTH-1:0] unit_count;
-  logic          [           1:0]                 owner;
+  logic          [           1:0]                     owner;
+  logic          [    NUM_PC-1:0][            NB-1:0] round_done;
+  logic          [    NUM_PC-1:0][               1:0] unit_target;
+  logic          [    NUM_PC-1:0]                     unit_per_bank;
+  logic          [    NUM_PC-1:0][MAX_BANK_WIDTH-1:0] unit_bank;
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_wait
     assign unit_wait[pc] = (unit_valid_prev[pc] && unit_cmd_prev[pc] == unit_cmd[pc]) ? unit_age[pc]
@@ -208,29 +213,34 @@ module thb_refresh_formal
   end
 
   thb_refresh_formal_unit u_unit (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rcfg       (rcfg),
-      .init_done  (init_done),
-      .temp       (temp),
-      .cattrip    (cattrip),
-      .bank_open  (bank_open),
-      .fe_idle    (fe_idle),
-      .sched_idle (sched_idle),
-      .dp_idle    (dp_idle),
-      .ref_block  (ref_block),
-      .maint_cand (maint_cand),
-      .maint_issue(maint_issue),
-      .stat       (stat),
-      .irq_event  (irq_event),
-      .unit_valid (unit_valid),
-      .unit_cmd   (unit_cmd),
-      .power_owned(power_owned),
-      .unit_run   (unit_run),
-      .unit_busy  (unit_busy),
-      .unit_settle(unit_settle),
-      .unit_count (unit_count),
-      .owner      (owner)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rcfg           (rcfg),
+      .init_done      (init_done),
+      .temp           (temp),
+      .cattrip        (cattrip),
+      .bank_open      (bank_open),
+      .bank_queued    (bank_queued),
+      .fe_idle        (fe_idle),
+      .sched_idle     (sched_idle),
+      .dp_idle        (dp_idle),
+      .ref_block      (ref_block),
+      .maint_cand     (maint_cand),
+      .maint_issue    (maint_issue),
+      .stat           (stat),
+      .irq_event      (irq_event),
+      .unit_valid     (unit_valid),
+      .unit_cmd       (unit_cmd),
+      .power_owned    (power_owned),
+      .unit_run       (unit_run),
+      .unit_busy      (unit_busy),
+      .unit_settle    (unit_settle),
+      .unit_count     (unit_count),
+      .unit_round_done(round_done),
+      .unit_target    (unit_target),
+      .unit_per_bank  (unit_per_bank),
+      .unit_bank      (unit_bank),
+      .owner          (owner)
   );
 
   // debt limits
@@ -260,6 +270,7 @@ module thb_refresh_formal
   logic [NUM_PC-1:0] pull_in_late;
   logic [NUM_PC-1:0] settle_long;
   logic [NUM_PC-1:0] owner_stray;
+  logic [NUM_PC-1:0] target_done;
 
   always_comb begin
     for (int p = 0; p < NUM_PC; p++) begin
@@ -269,12 +280,23 @@ module thb_refresh_formal
       pull_in_late[p] = unit_busy[p] && debt <= -$signed({2'b00, rcfg.refresh.pull_in});
       settle_long[p] = unit_settle[p] > (rcfg.timing.tccd >> 1) + TIMING_WIDTH'(2);
       owner_stray[p] = maint_cand.valid && owner == 2'(p + 1) && unit_run[p]
-                     && !(unit_valid[p] && maint_cand.cmd == unit_cmd[p] && maint_cand.pc == 1'(p));
+                     && !(unit_valid[p] && maint_cand.cmd == unit_cmd[p] && maint_cand.pc == 1'(p)
+                     && maint_cand.bank == unit_bank[p]);
+      target_done[p] = (unit_busy[p] && unit_per_bank[p] && round_done[p][unit_target[p]])
+                     || round_done[p] == '1;
     end
   end
 
+  // In per-bank mode a bank is refreshed once in a round, so no REFSB goes to a bank already done.
+  logic refsb_repeat;
+
+  assign refsb_repeat = maint_issue && maint_cand.cmd == ROW_REFSB &&
+      round_done[maint_cand.pc][maint_cand.bank[1:0]];
+
   always_comb begin
     if (rst_n) begin
+      check_round : assert (!refsb_repeat);
+      check_target_owed : assert (target_done == '0);
       check_debt_limit : assert (over_limit == '0);
       check_pull_in_limit : assert (under_pull_in == '0);
       check_urgent_in_time : assert (urgent_late == '0);
@@ -287,6 +309,10 @@ module thb_refresh_formal
   end
 
 `ifndef SYNTHESIS
+  a_round :
+  assert property (@(posedge clk) rst_n |-> !refsb_repeat);
+  a_target_owed :
+  assert property (@(posedge clk) rst_n |-> target_done == '0);
   a_debt_limit :
   assert property (@(posedge clk) rst_n |-> over_limit == '0);
   a_pull_in_limit :
