@@ -59,6 +59,7 @@ module thb_refresh_pc
   logic                                  per_bank_q;
   bank_t                                 target;
   logic         [         NUM_BANKS-1:0] round_done;
+  logic         [         NUM_BANKS-1:0] last_refreshed;
   logic         [         NUM_BANKS-1:0] pending_banks;
   logic         [         NUM_BANKS-1:0] closed_pending;
   logic         [         NUM_BANKS-1:0] free_banks;
@@ -140,7 +141,9 @@ module thb_refresh_pc
   end
 
   // per-bank round
-  assign pending_banks  = ~round_done;
+  // The bank refreshed last stays out of the first pick of a new round, so that two REFSBs in a row
+  // never meet tRFCSB, which the urgency bound does not cover.
+  assign pending_banks  = ~round_done & ~last_refreshed;
   assign closed_pending = pending_banks & ~bank_open;
   assign free_banks     = pending_banks & ~bank_queued;
   assign free_closed    = free_banks & ~bank_open;
@@ -278,6 +281,16 @@ module thb_refresh_pc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      last_refreshed <= '0;
+    end else if (restart) begin
+      last_refreshed <= '0;
+    end else if (refreshed && per_bank_q) begin
+      last_refreshed <= NUM_BANKS'(1) << target;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       round_done <= '0;
     end else if (restart) begin
       round_done <= '0;
@@ -361,7 +374,7 @@ module thb_refresh_pc
 
   refresh_once_per_round :
   assert property (@(posedge clk) disable iff (!rst_n)
-      refreshed && per_bank_q |-> !round_done[target]);
+      refreshed && per_bank_q |-> !round_done[target] && !last_refreshed[target]);
 
   pull_in_closes_no_bank :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_CLOSE && issued |-> debt > 0);

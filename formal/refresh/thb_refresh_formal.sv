@@ -174,6 +174,7 @@ module thb_refresh_formal
   logic          [    NUM_PC-1:0][INTERVAL_WIDTH-1:0] unit_count;
   logic          [           1:0]                     owner;
   logic          [    NUM_PC-1:0][            NB-1:0] round_done;
+  logic          [    NUM_PC-1:0][            NB-1:0] last_refreshed;
   logic          [    NUM_PC-1:0][               1:0] unit_target;
   logic          [    NUM_PC-1:0]                     unit_per_bank;
   logic          [    NUM_PC-1:0][MAX_BANK_WIDTH-1:0] unit_bank;
@@ -237,6 +238,7 @@ module thb_refresh_formal
       .unit_settle    (unit_settle),
       .unit_count     (unit_count),
       .unit_round_done(round_done),
+      .unit_last      (last_refreshed),
       .unit_target    (unit_target),
       .unit_per_bank  (unit_per_bank),
       .unit_bank      (unit_bank),
@@ -282,8 +284,9 @@ module thb_refresh_formal
       owner_stray[p] = maint_cand.valid && owner == 2'(p + 1) && unit_run[p]
                      && !(unit_valid[p] && maint_cand.cmd == unit_cmd[p] && maint_cand.pc == 1'(p)
                      && maint_cand.bank == unit_bank[p]);
-      target_done[p] = (unit_busy[p] && unit_per_bank[p] && round_done[p][unit_target[p]])
-                     || round_done[p] == '1;
+      target_done[p] = (unit_busy[p] && unit_per_bank[p] &&
+          (round_done[p][unit_target[p]] || last_refreshed[p][unit_target[p]]))
+          || (round_done[p] | last_refreshed[p]) == '1 || $countones(last_refreshed[p]) > 1;
     end
   end
 
@@ -291,7 +294,8 @@ module thb_refresh_formal
   logic refsb_repeat;
 
   assign refsb_repeat = maint_issue && maint_cand.cmd == ROW_REFSB &&
-      round_done[maint_cand.pc][maint_cand.bank[1:0]];
+      (round_done[maint_cand.pc][maint_cand.bank[1:0]] ||
+       last_refreshed[maint_cand.pc][maint_cand.bank[1:0]]);
 
   always_comb begin
     if (rst_n) begin

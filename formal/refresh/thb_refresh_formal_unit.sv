@@ -25,6 +25,7 @@ module thb_refresh_formal_unit
     output logic          [    NUM_PC-1:0][  TIMING_WIDTH-1:0] unit_settle,
     output logic          [    NUM_PC-1:0][    REFI_WIDTH+1:0] unit_count,
     output logic          [    NUM_PC-1:0][               3:0] unit_round_done,
+    output logic          [    NUM_PC-1:0][               3:0] unit_last,
     output logic          [    NUM_PC-1:0][               1:0] unit_target,
     output logic          [    NUM_PC-1:0]                     unit_per_bank,
     output logic          [    NUM_PC-1:0][MAX_BANK_WIDTH-1:0] unit_bank,
@@ -63,6 +64,7 @@ module thb_refresh_formal_unit
     assign unit_settle[pc] = u_refresh.g_pc[pc].u_pc.settle;
     assign unit_count[pc]  = u_refresh.g_pc[pc].u_pc.count;
     assign unit_round_done[pc] = u_refresh.g_pc[pc].u_pc.round_done;
+    assign unit_last[pc] = u_refresh.g_pc[pc].u_pc.last_refreshed;
     assign unit_target[pc] = u_refresh.g_pc[pc].u_pc.target;
     assign unit_per_bank[pc] = u_refresh.g_pc[pc].u_pc.per_bank_q;
     assign unit_bank[pc] = u_refresh.g_pc[pc].u_pc.req_bank;
