@@ -307,35 +307,73 @@ outputs of the front end, schedulers and command path, and runs the CATTRIP
 shutdown.
 
 A refresh sequence per pseudo-channel (``thb_refresh_pc``) starts at one of
-three conditions: urgency, a positive debt with its banks quiet or the
-scheduler idle, or a pull-in while the scheduler is idle and the debt is above
-``-PULL_IN``. A 4-bit counter per bank marks the bank quiet after 15 closed
-cycles. Without it, a due refresh under a page-miss stream takes each bank in
-the gap between the scheduler's PRE and ACT and stalls the stream for tRFCSB,
-one bank after the other. Every start prefers a quiet bank, then a closed one,
-then any bank still owed in the round. The scheduler's ``idle`` output stands for "holds no request".
+three conditions: urgency, a positive debt with a free target or the scheduler
+idle, or a pull-in while the scheduler is idle, a closed target is owed and the
+debt is above ``-PULL_IN``. The scheduler's ``idle`` output stands for "holds
+no request", and its ``bank_queued`` output marks the banks that hold a line
+whose last column command has not issued. A bank is free when its
+``bank_queued`` bit is low. In all-bank mode the target is free when no bank is
+queued.
+
+In per-bank mode the target is chosen among the banks still owed in the round,
+closed free banks first and open free banks second, and within a group the
+bank used most recently. At urgency with no owed bank free, the start falls
+back to an owed closed bank and then to any owed bank. Each bank has a 4-bit
+age that is cleared while the bank is queued and otherwise counts steps of 8
+cycles up to 15. A tree of comparators over the owed free banks keeps the
+smaller age, and the lower bank on a tie, and the result is registered as the
+target when the sequence starts. When no owed bank is free, a due refresh waits
+for one, within the postponement limit, rather than stall the requests of a
+queued bank for tRFCSB.
+
+This departs from the architecture (Taupe-HBMC architecture, section Refresh,
+power states and shutdown), which takes the free bank used least recently. A
+stream of sequential lines visits the banks in turn, so the free bank it used
+least recently is the one it opens next, and a REFSB there stalls the stream
+for tRFCSB. With the least recently used bank, full-line write streaming with
+per-bank refresh reached 86.1% of the data bus and read streaming 97.0%
+(``test_write_streaming`` and ``test_target_streaming`` of ``make test``),
+against 96.8% and 99.6% with the most recently used bank.
+
 While the debt is at or below zero, a sequence that has not yet issued its
 refresh is dropped as soon as ``idle`` falls. The unit returns to its idle
 state and clears ``ref_block`` in the next cycle, and the arbiter drops the
-unit's PRE, PREA, REF or REFSB from the candidate register in the same cycle,
-as it does when ``REF_EN`` is cleared. A PRE that issues in the cycle of the
-drop stays issued, and only the refresh behind it is dropped. The drop reads
-the scheduler's idle flag and the debt, both from flops, and feeds only the
-load of the candidate register. Due and urgent
-sequences are never dropped.
+unit's REF or REFSB from the candidate register in the same cycle, as it does
+when ``REF_EN`` is cleared. A pull-in starts only on closed banks, and it is
+dropped before its settle wait of at least two cycles ends, so it never
+reaches the PRE or PREA state. The drop reads the scheduler's idle flag and
+the debt, both from flops, and feeds only the load of the candidate register.
+Due and urgent sequences are never dropped. The round of per-bank refreshes is
+cleared only while init is not done, so it runs on through self-refresh. The
+bank of the last REFSB is left out of the first pick of a new round. Two
+REFSBs to one bank in a row would be spaced by tRFCSB, which the urgency bound
+U does not contain, because its F term is tRREFD in per-bank mode.
 
 =============================  ====================================================
 assertion                      rule
 =============================  ====================================================
 pull_in_only_when_idle         a sequence started at a debt of zero or less finds
                                the scheduler idle
-due_under_load_on_quiet_banks  a due sequence that is not urgent starts with the
-                               scheduler busy only on quiet banks
+due_under_load_on_idle_banks   a due sequence that is not urgent starts with the
+                               scheduler busy only on free banks
+per_bank_start_on_free_bank    a per-bank start with a free owed bank takes one
+refresh_once_per_round         no REFSB goes to a bank already refreshed in the
+                               round
+pull_in_closes_no_bank         a PRE or PREA of a sequence issues only at a
+                               positive debt
 withdrawn_pull_in_releases     a dropped sequence is idle with no block in the
                                next cycle
 pull_in_gives_way              no PRE, PREA, REF or REFSB of a pull-in issues once
                                the scheduler has been busy for two cycles
 =============================  ====================================================
+
+The power manager (``thb_refresh_power``) withdraws a power command that has
+not issued as soon as its reason lapses, by lowering its request so that the
+arbiter reloads the candidate register. This holds for the PDE, for the two
+PREAs of a self-refresh close and for the SRE. A request that arrives while the
+SRE waits for tRP or for the last refresh of the entry therefore never waits
+for SRE, SRX, tCKE and tXS, unless the SRE issues in the cycle in which the
+channel stops being idle or in the cycle before it.
 
 Register file and init sequencer
 --------------------------------
@@ -454,7 +492,9 @@ column command of a new line to bank b. The maintenance candidate is held until
 urgent command of the other pseudo-channel, so that two urgent pseudo-channels
 take turns, and a running refresh is dropped when refresh is disabled. ``stat.shutdown`` tells the front end to refuse new requests.
 Power-state decisions use the idle outputs of the front end, schedulers and
-command path.
+command path, and the REFSB choice uses ``bank_queued[p]`` of each scheduler
+(``bank_queued[p][b]`` is high while the scheduler of pseudo-channel p holds a
+line for bank b whose last column command has not issued).
 
 Storage
 -------

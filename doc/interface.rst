@@ -461,19 +461,35 @@ debt limits hold while ``CTRL.REF_EN`` stays 1. Clearing it also drops a
 refresh in progress, so software that clears it takes over the refresh
 obligation until it is set again.
 
-The controller issues a refresh to an idle pseudo-channel (REF) or an idle bank
-(REFSB) while the debt is positive. A bank is idle when it is closed and, while
-the pseudo-channel holds requests, has stayed closed for at least 15 cycles,
-because a bank that has just been precharged is usually about to be activated.
-A pseudo-channel is idle when all its banks are. The controller may issue
-refreshes early while the debt is above ``-PULL_IN``. When the debt reaches
+The controller issues a refresh while the debt is positive and the banks it
+refreshes are free. A bank is free when its pseudo-channel holds no request to
+it (a request is held from its arrival until its last column command has
+issued, as given below). A REF that is not urgent waits until the
+pseudo-channel holds no request. The controller may issue refreshes early while
+the debt is above ``-PULL_IN``. When the debt reaches
 ``POSTPONE``, the refresh becomes urgent. No new ACT and no first column command of a new line is then issued to
 the banks concerned, although a line whose first column command has issued
 completes. The banks are closed and the refresh is issued. Every urgent refresh issues before
 the next interval ends, so the debt always stays within
-``-PULL_IN <= debt <= POSTPONE``. In per-bank mode every bank of a
-pseudo-channel is refreshed once in each round of NUM_BANKS REFSB commands
-before any bank is refreshed again. The order within a round is free.
+``-PULL_IN <= debt <= POSTPONE``.
+
+In per-bank mode every bank of a pseudo-channel is refreshed once in each round
+of NUM_BANKS REFSB commands before any bank is refreshed again. A round starts
+when ``STATUS.INIT_DONE`` is set and is kept through power-down, self-refresh
+and a cleared ``CTRL.REF_EN``. Each REFSB goes to a bank still owed in the
+round, never to the bank of the previous REFSB of the pseudo-channel, chosen
+in this order:
+
+1. a closed free bank,
+2. an open free bank, whose row is closed first,
+3. at urgency only, when no owed bank is free, a closed bank and then any bank.
+
+Within the first two groups the bank used most recently is taken. A bank is
+used in every cycle in which its pseudo-channel holds a request to it. Of two
+banks, the one last used at least 8 cycles later is taken if it was last used
+within the previous 112 cycles, and otherwise the choice between them is free.
+When no owed bank is free, a due REFSB is postponed, and it starts once an
+owed bank becomes free or the refresh becomes urgent.
 
 A refresh that issues while the debt is at or below zero is a pull-in. Pull-ins
 give way to requests. A request arrives for its pseudo-channel in its entry
@@ -482,15 +498,16 @@ after the AR handshake of a read and the first cycle after the W handshake of a
 write. The pseudo-channel holds the request from its arrival until the
 request's last column command has issued.
 
-* A pull-in starts only while its pseudo-channel holds no request.
+* A pull-in starts only while its pseudo-channel holds no request, and only on
+  closed banks (every bank of the pseudo-channel for a REF, a closed bank still
+  owed in the round for a REFSB). It therefore never issues a PRE or PREA.
 * A pull-in whose REF or REFSB has not issued when a request arrives for its
-  pseudo-channel is withdrawn, together with its PRE or PREA if that has not
-  issued either, and its banks are released at once. Its REF, REFSB, PRE or
-  PREA can still appear on ``phy_req`` up to the second cycle after the
+  pseudo-channel is withdrawn, and its banks are released at once. Its REF or
+  REFSB can still appear on ``phy_req`` up to the second cycle after the
   arrival, and none appears later while the pseudo-channel holds a request.
 
 A refresh that is due (positive debt) is never withdrawn. It still starts while
-the pseudo-channel holds requests, as long as the banks it refreshes are idle,
+the pseudo-channel holds requests, as long as the banks it refreshes are free,
 and at urgency as described above. A withdrawn pull-in lowers no debt,
 so the limits above are not affected.
 
@@ -1223,7 +1240,7 @@ A lone read to a closed bank under the same refresh conditions gives its first
 RVALID within ceil((F + RL + tRCD)/2) + 10 cycles of its AR handshake. With the
 reference timing set these bounds are 167, 183 and 173 cycles in all-bank mode
 and 86, 102 and 92 cycles in per-bank mode. A positive debt is outside these
-bounds, because due refreshes to idle banks can go ahead of the request, one
+bounds, because due refreshes to free banks can go ahead of the request, one
 F each, until the debt is back at zero.
 
 Model checking
