@@ -153,7 +153,11 @@ task check_response_times(string what, bit check_writes = 1'b1);
   int late_writes;
   longint worst_read;
   longint worst_write;
+  int worst_index;
+  longint longest_read;
   repeat (4) @(negedge vif.clk);
+  worst_index = -1;
+  longest_read = 0;
   delay = read_line_delay();
   late_reads = 0;
   late_writes = 0;
@@ -164,7 +168,11 @@ task check_response_times(string what, bit check_writes = 1'b1);
     longint bound;
     taken = read_finished[i].finish - read_finished[i].start;
     bound = 6 + delay + 4 * read_finished[i].beats;
-    if (taken - bound > worst_read) worst_read = taken - bound;
+    if (taken > longest_read) longest_read = taken;
+    if (taken - bound > worst_read) begin
+      worst_read = taken - bound;
+      worst_index = i;
+    end
     if (taken > bound) begin
       late_reads++;
       if (late_reads <= 4)
@@ -191,9 +199,15 @@ task check_response_times(string what, bit check_writes = 1'b1);
       end
     end
   end
+  if (worst_index >= 0)
+    $display("%s: closest read to the bound: ID %0h addr %h, AR cycle %0d, last R beat %0d cycles later, n %0d",
+             what, read_finished[worst_index].burst.id, read_finished[worst_index].burst.addr,
+             read_finished[worst_index].start,
+             read_finished[worst_index].finish - read_finished[worst_index].start,
+             read_finished[worst_index].beats);
   $display(
-      "%s: %0d read bursts and %0d writes timed, D %0d cycles, worst margin %0d and %0d cycles, %0d and %0d late",
-      what, read_finished.size(), write_finished.size(), delay, -worst_read, -worst_write,
+      "%s: %0d read bursts and %0d writes timed, D %0d cycles, longest read %0d cycles, worst margin %0d and %0d cycles, %0d and %0d late",
+      what, read_finished.size(), write_finished.size(), delay, longest_read, -worst_read, -worst_write,
       late_reads, late_writes);
   expect_true(read_finished.size() > 0, $sformatf("%s: no read response was timed", what));
   expect_true(!check_writes || write_finished.size() > 0, $sformatf(
@@ -426,8 +440,10 @@ task test_dr21_lone_aged_write();
   check_device_image();
 endtask
 
-// DR-22: single-beat reads of rotating IDs, one AR a cycle, all row hits on both PCs, so the R
-// register is busy in every cycle and lines that meet a busy R register wait in the ROB
+// DR-22: single-beat reads of rotating IDs, one AR a cycle, all row hits on both PCs, so lines
+// arrive and bypass into the R register in every cycle. Every 256 reads RREADY is low for one
+// cycle, which the bound allows, and the line that arrives then has to wait in the ROB while
+// younger lines keep arriving.
 task test_dr22_rob_behind_bypass();
   default_settings();
   refresh_enable = 1'b0;
@@ -438,8 +454,14 @@ task test_dr22_rob_behind_bypass();
   for (int bank = 0; bank < 4; bank++) read_line(line_address(1'(pc), bank, 10, 0), 1);
   wait_idle(4000, "row opening reads");
   start_response_watch();
-  for (int i = 0; i < 3000; i++) begin
+  for (int i = 0; i < 4000; i++) begin
     read_line(line_address(1'(i % 2), (i / 2) % 4, 10, (i / 8) % 16), 16 + i % 200);
+    if (i % 256 == 100) begin
+      @(negedge vif.clk);
+      ready_percent = 0;
+      @(negedge vif.clk);
+      ready_percent = 100;
+    end
     while (ar_queue.size() > 2) @(posedge vif.clk);
   end
   wait_idle(20000, "single-beat read stream");
