@@ -553,72 +553,110 @@ task test_dr23_refsb_own_bank();
   expect_true(own_bank_refreshes > 0, "no REFSB to the aged read's own bank while it waited");
 endtask
 
-// DR-24: all-bank pull-ins around an AR handshake of a read that hits an open row
-task test_dr24_pull_in_at_hit();
+// DR-24: pull-ins around an AR handshake of a read that hits an open row. The read counts when
+// the row is open and no refresh is due at its handshake, as the idle latency target requires.
+int pull_in_measured;
+int pull_in_met;
+int pull_in_worst;
+
+task hit_read_at_rise(longint unsigned address, int bank, int row, int offset, string mode);
+  longint unsigned accepted;
+  longint rise;
+  longint from_rise;
+  int latency;
+  int waited;
+  int debt;
   int budget;
-  int measured;
-  int met;
-  int worst;
+  bit hit;
+  budget = (timing.rl + 1) / 2 + 10;
+  rise = longint'(cycle) + cycles_to_rise(0);
+  wait_phase(0, offset, 2);
+  accepted = ar_count;
+  read_line(address, 2);
+  while (ar_count == accepted) @(negedge vif.clk);
+  debt = rules.debt[0];
+  hit = rules.open[0][bank] && rules.open_row[0][bank] == row && debt <= 0;
+  from_rise = longint'(last_ar_cycle) - rise;
+  waited = 0;
+  while (vif.r_valid !== 1'b1 && waited < 2000) begin
+    @(posedge vif.clk);
+    waited++;
+  end
+  latency = int'(cycle - last_ar_cycle);
+  $display(
+      "pull-in at a hit (%s): AR handshake %0d cycles from the debt rise, debt %0d, row %s, first RVALID after %0d cycles, budget %0d",
+      mode, from_rise, debt, rules.open[0][bank] ? "open" : "closed", latency, budget);
+  if (hit) begin
+    pull_in_measured++;
+    if (latency > pull_in_worst) pull_in_worst = latency;
+    if (from_rise >= -2 && from_rise <= 2) pull_in_met++;
+    expect_true(latency <= budget, $sformatf(
+                "%s: read hitting an open row, AR %0d cycles from the debt rise: first RVALID after %0d cycles, target %0d",
+                mode, from_rise, latency, budget));
+  end
+  wait_idle(4000, "read at the pull-in");
+endtask
+
+task set_page_policy(thb_page_e policy);
+  page_policy = policy;
+  reg_write(REG_SCHED0, {16'(age_cap), 14'd0, 2'(page_policy)});
+endtask
+
+task test_dr24_pull_in_at_hit();
+  longint unsigned address;
+  pull_in_measured = 0;
+  pull_in_met = 0;
+  pull_in_worst = 0;
+  address = line_address(1'b0, 2, 77, 0);
+
+  // all-bank: the bank is closed under closed paging once an interval, so that pull-ins bring
+  // the debt down again, and reopened shortly before the rise
   default_settings();
   apply_reset(10);
   initialize();
-  budget = (timing.rl + 1) / 2 + 10;
-  measured = 0;
-  met = 0;
-  worst = 0;
   repeat (2000) @(posedge vif.clk);
   for (int offset = -6; offset <= 6; offset++) begin
-    longint unsigned address;
-    longint unsigned accepted;
-    longint rise;
-    int latency;
-    int waited;
-    bit hit;
-    int debt;
-    address = line_address(1'b0, 2, 77, 0);
-
-    // close the bank under closed paging, so that pull-ins can bring the debt down again
-    page_policy = PAGE_CLOSED;
-    reg_write(REG_SCHED0, {16'(age_cap), 14'd0, 2'(page_policy)});
+    set_page_policy(PAGE_CLOSED);
     read_line(address + 64 * 30, 1);
     wait_idle(4000, "bank closing read");
     wait_phase(0, -150, 0);
-    page_policy = PAGE_OPEN;
-    reg_write(REG_SCHED0, {16'(age_cap), 14'd0, 2'(page_policy)});
+    set_page_policy(PAGE_OPEN);
     read_line(address, 1);
     wait_idle(4000, "row opening read");
-    rise = longint'(cycle) + cycles_to_rise(0);
-    wait_phase(0, offset, 2);
-    accepted = ar_count;
-    read_line(address + 128 * (1 + (offset + 6) % 14), 2);
-    while (ar_count == accepted) @(negedge vif.clk);
-    debt = rules.debt[0];
-    hit = rules.open[0][2] && rules.open_row[0][2] == 77 && debt <= 0;
+    hit_read_at_rise(address + 128 * (1 + (offset + 6) % 14), 2, 77, offset, "all-bank");
+  end
+
+  // per-bank: the open bank is the last one owed in its round, so the pull-in at the next rise
+  // can only go to it
+  default_settings();
+  refresh_per_bank = 1'b1;
+  apply_reset(10);
+  initialize();
+  repeat (2000) @(posedge vif.clk);
+  for (int offset = -3; offset <= 4; offset++) begin
+    int waited;
+    int owed;
+    read_line(address, 1);
+    wait_idle(4000, "row opening read");
     waited = 0;
-    while (vif.r_valid !== 1'b1 && waited < 2000) begin
+    owed = 0;
+    while (waited < 8000) begin
+      owed = 0;
+      for (int b = 0; b < num_banks; b++) if (!rules.refreshed_in_round[0][b]) owed++;
+      if (owed == 1 && !rules.refreshed_in_round[0][2]) break;
       @(posedge vif.clk);
       waited++;
     end
-    latency = int'(cycle - last_ar_cycle);
-    $display(
-        "pull-in at a hit: AR handshake %0d cycles from the debt rise, debt %0d, row %s, first RVALID after %0d cycles, budget %0d",
-        longint'(last_ar_cycle) - rise, debt, rules.open[0][2] ? "open" : "closed", latency,
-        budget);
-    if (hit) begin
-      measured++;
-      if (latency > worst) worst = latency;
-      if (longint'(last_ar_cycle) - rise >= -2 && longint'(last_ar_cycle) - rise <= 2) met++;
-      expect_true(latency <= budget, $sformatf(
-                  "read hitting an open row, AR %0d cycles from the debt rise: first RVALID after %0d cycles, target %0d",
-                  longint'(last_ar_cycle) - rise, latency, budget));
-    end
-    wait_idle(4000, "read at the pull-in");
+    expect_true(owed == 1 && !rules.refreshed_in_round[0][2],
+                "per-bank: the round never came down to the open bank alone");
+    hit_read_at_rise(address + 128 * (1 + (offset + 3) % 14), 2, 77, offset, "per-bank");
   end
-  $display("pull-in at a hit: %0d reads hit an open row with no refresh due, %0d within 2 cycles of the rise, worst %0d",
-           measured, met, worst);
-  expect_true(met >= 3, $sformatf(
+  $display(
+      "pull-in at a hit: %0d reads hit an open row with no refresh due, %0d within 2 cycles of the rise, worst %0d",
+      pull_in_measured, pull_in_met, pull_in_worst);
+  expect_true(pull_in_met >= 6, $sformatf(
               "only %0d reads hit an open row with no refresh due within 2 cycles of a debt rise",
-              met));
+              pull_in_met));
 endtask
 
 // DR-25: ACT-bound traffic of both PCs under open paging, so scheduler PREs compete with the
