@@ -281,6 +281,7 @@ task run_test(string name);
     "test_dr24_pull_in_at_hit": test_dr24_pull_in_at_hit();
     "test_dr25_pre_in_act_slot": test_dr25_pre_in_act_slot();
     "test_review_stress": test_review_stress();
+    "test_sre_wait_requests": test_sre_wait_requests();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");

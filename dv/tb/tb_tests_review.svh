@@ -840,3 +840,182 @@ task test_review_stress();
               "no refresh during the stress run");
   check_device_image();
 endtask
+
+// Requests whose handshake falls in each cycle of the SRE's wait, from the cycle after the last
+// PREA, REF or REFSB of the entry to the cycle in which the SRE appears when nothing arrives.
+// The entry starts SR_IDLE cycles after a read completes.
+function int sre_wait_bound(int kind, bit sre_seen);
+  int gap;
+  gap = sre_seen ? timing.tcke + timing.txs :
+      (refresh_enable ? (refresh_per_bank ? timing.trfcsb : timing.trfc) : timing.trp);
+  case (kind)
+    0: return (gap + timing.rl + timing.trcd + 1) / 2 + 10;
+    1: return (gap + timing.trcd + 1) / 2 + 12;
+    default: return (gap + timing.rl + timing.trcd + 1) / 2 + 20;
+  endcase
+endfunction
+
+function longint last_entry_command(longint from, longint through);
+  longint last;
+  last = -1;
+  foreach (row_events[i]) begin
+    if (row_events[i].cmd inside {ROW_PREA, ROW_REF, ROW_REFSB} &&
+        longint'(row_events[i].cycle) > from && longint'(row_events[i].cycle) <= through)
+      last = longint'(row_events[i].cycle);
+  end
+  return last;
+endfunction
+
+int sre_points_in_wait[3];
+
+// one pass over the wait with requests of one kind: 0 read, 1 full-line write, 2 partial write
+task sre_wait_pass(int kind, string mode);
+  longint done;
+  longint sre;
+  longint entry_end;
+  int first_offset;
+  int last_offset;
+  string kind_name;
+  longint unsigned wake;
+  kind_name = (kind == 0) ? "read" : ((kind == 1) ? "full-line write" : "partial write");
+  wake = line_address(1'b1, 3, 41, 0);
+
+  // the entry with nothing arriving
+  wake_read(wake, done);
+  wait_power(PWR_SELF_REF, 4000, {mode, ": self-refresh entry"});
+  sre = first_row_event(ROW_SRE, done);
+  entry_end = last_entry_command(done, sre);
+  first_offset = int'(entry_end - done);
+  last_offset = int'(sre - done);
+  $display("%s: last PREA, REF or REFSB of the entry %0d cycles and SRE %0d cycles after the wake read completed",
+           mode, first_offset, last_offset);
+  expect_true(sre > 0 && entry_end > 0 && sre > entry_end, {mode, ": no entry seen"});
+
+  for (int offset = -1; offset <= last_offset - first_offset + 2; offset++) begin
+    longint handshake;
+    longint arrival;
+    longint column;
+    longint sre_now;
+    longint entry_now;
+    longint unsigned address;
+    int latency;
+    int limit;
+    int waited;
+    bit in_wait;
+    bit debt_ok;
+    string what;
+    tb_burst burst;
+    what = $sformatf("%s, %s %0d cycles into the wait", mode, kind_name, offset);
+    wait_power(PWR_SELF_REF, 4000, {what, ": self-refresh entry"});
+    wake_read(wake, done);
+
+    // Send the request so that its handshake comes offset cycles after the latest PREA, REF or
+    // REFSB of the entry, two cycles after it is queued. Without refresh the entry repeats
+    // exactly. With refresh its refreshes depend on the debt, so the entry is followed live.
+    waited = refresh_enable ? 0 : 3000;
+    if (!refresh_enable) repeat (first_offset + offset - 3) @(posedge vif.clk);
+    while (waited < 3000) begin
+      longint latest;
+      @(negedge vif.clk);
+      #1;
+      waited++;
+      latest = last_entry_command(done, longint'(cycle));
+      if (first_row_event(ROW_SRE, done) >= 0) break;
+      if (latest >= 0 && longint'(cycle) >= latest + offset - 2) break;
+    end
+    address = line_address(1'(offset % 2), 4 + offset % 8, 90 + offset, (offset + kind) % 16);
+    if (kind == 2) begin
+      burst = make_burst(1'b1, 7, address + 4, 0, 3, BURST_INCR);
+      send_write(burst);
+      while (w_queue.size() != 0) @(negedge vif.clk);
+      handshake = longint'(cycle) - 1;
+    end else lone_request(kind != 0, address, handshake, arrival);
+    debt_ok = rules.debt[0] <= 0 && rules.debt[1] <= 0;
+
+    // first RVALID for a read, first WR of the line for a write
+    column = -1;
+    waited = 0;
+    while (column < 0 && waited < 1000) begin
+      if (kind == 0 && vif.r_valid === 1'b1) column = longint'(cycle);
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (kind != 0 && vif.phy_req.col[s].cmd inside {COL_WR, COL_WRA}) column = longint'(cycle);
+      end
+      if (column < 0) begin
+        @(negedge vif.clk);
+        waited++;
+      end
+      if (rules.debt[0] > 0 || rules.debt[1] > 0) debt_ok = 1'b0;
+    end
+    wait_idle(4000, what);
+    expect_true(column >= 0, {what, ": no response or WR"});
+
+    // An SRE carried after the request's handshake window must not happen while it waits. The
+    // handshake is in the wait when it follows the entry's last PREA, REF or REFSB and the SRE
+    // had not been carried before it.
+    entry_now = last_entry_command(done, column);
+    sre_now = first_row_event(ROW_SRE, done);
+    if (sre_now > column) sre_now = -1;
+    limit = (kind == 0) ? 2 : 1;
+    expect_true(sre_now < 0 || sre_now <= handshake + limit, $sformatf(
+                "%s: SRE %0d cycles after the handshake, while the request waited", what,
+                sre_now - handshake));
+    in_wait = entry_now > 0 && handshake > entry_now && (sre_now < 0 || sre_now >= handshake);
+    latency = int'(column - handshake);
+    $display("%s: handshake %0d cycles after the last entry command, SRE %s, %0d cycles to %s, bound %0d%s",
+             what, handshake - entry_now, (sre_now >= 0) ? "carried" : "withdrawn", latency,
+             kind == 0 ? "the first RVALID" : "the WR", sre_wait_bound(kind, sre_now >= 0),
+             in_wait && debt_ok ? "" :
+             " (outside the wait, not bounded)");
+    if (in_wait && debt_ok) begin
+      sre_points_in_wait[kind]++;
+      expect_true(latency <= sre_wait_bound(kind, sre_now >= 0), $sformatf(
+                  "%s: %0d cycles, bound %0d", what, latency, sre_wait_bound(kind, sre_now >= 0)));
+    end
+
+    // leave self-refresh and the entry behind before the next point
+    if (rules.power == PWR_SELF_REF) begin
+      wake_read(wake, done);
+    end
+  end
+endtask
+
+task sre_wait_run(bit ecc, bit refresh);
+  string mode;
+  default_settings();
+  ecc_mode = ecc;
+  model.unwritten_known = !ecc;
+  refresh_enable = refresh;
+  sr_enable = 1'b1;
+  sr_idle = 40;
+  apply_reset(10);
+  initialize();
+  start_phy_watch();
+  row_events.delete();
+  record_rows = 1'b1;
+  mode = $sformatf("%s, refresh %s", ecc ? "ECC" : "no ECC", refresh ? "on" : "off");
+  if (ecc) begin
+    for (int offset = 0; offset < 80; offset++)
+    write_line(line_address(1'(offset % 2), 4 + offset % 8, 90 + offset, (offset + 2) % 16), 1);
+    write_line(line_address(1'b1, 3, 41, 0), 1);
+    wait_idle(20000, "prefill");
+    settle_writes();
+  end
+  if (ecc) sre_wait_pass(2, mode);
+  else begin
+    sre_wait_pass(0, mode);
+    sre_wait_pass(1, mode);
+  end
+  record_rows = 1'b0;
+  check_device_image();
+endtask
+
+task test_sre_wait_requests();
+  sre_points_in_wait = '{0, 0, 0};
+  sre_wait_run(1'b0, 1'b0);
+  sre_wait_run(1'b1, 1'b0);
+  sre_wait_run(1'b0, 1'b1);
+  $display("requests in the SRE's wait: %0d reads, %0d full-line writes, %0d partial writes",
+           sre_points_in_wait[0], sre_points_in_wait[1], sre_points_in_wait[2]);
+  expect_true(sre_points_in_wait[0] >= 4 && sre_points_in_wait[1] >= 4 && sre_points_in_wait[2] >= 2,
+              "too few requests fell in the SRE's wait");
+endtask
