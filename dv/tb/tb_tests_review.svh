@@ -153,7 +153,11 @@ task check_response_times(string what, bit check_writes = 1'b1);
   int late_writes;
   longint worst_read;
   longint worst_write;
+  int worst_index;
+  longint longest_read;
   repeat (4) @(negedge vif.clk);
+  worst_index = -1;
+  longest_read = 0;
   delay = read_line_delay();
   late_reads = 0;
   late_writes = 0;
@@ -164,7 +168,11 @@ task check_response_times(string what, bit check_writes = 1'b1);
     longint bound;
     taken = read_finished[i].finish - read_finished[i].start;
     bound = 6 + delay + 4 * read_finished[i].beats;
-    if (taken - bound > worst_read) worst_read = taken - bound;
+    if (taken > longest_read) longest_read = taken;
+    if (taken - bound > worst_read) begin
+      worst_read = taken - bound;
+      worst_index = i;
+    end
     if (taken > bound) begin
       late_reads++;
       if (late_reads <= 4)
@@ -191,9 +199,15 @@ task check_response_times(string what, bit check_writes = 1'b1);
       end
     end
   end
+  if (worst_index >= 0)
+    $display("%s: closest read to the bound: ID %0h addr %h, AR cycle %0d, last R beat %0d cycles later, n %0d",
+             what, read_finished[worst_index].burst.id, read_finished[worst_index].burst.addr,
+             read_finished[worst_index].start,
+             read_finished[worst_index].finish - read_finished[worst_index].start,
+             read_finished[worst_index].beats);
   $display(
-      "%s: %0d read bursts and %0d writes timed, D %0d cycles, worst margin %0d and %0d cycles, %0d and %0d late",
-      what, read_finished.size(), write_finished.size(), delay, -worst_read, -worst_write,
+      "%s: %0d read bursts and %0d writes timed, D %0d cycles, longest read %0d cycles, worst margin %0d and %0d cycles, %0d and %0d late",
+      what, read_finished.size(), write_finished.size(), delay, longest_read, -worst_read, -worst_write,
       late_reads, late_writes);
   expect_true(read_finished.size() > 0, $sformatf("%s: no read response was timed", what));
   expect_true(!check_writes || write_finished.size() > 0, $sformatf(
@@ -426,8 +440,10 @@ task test_dr21_lone_aged_write();
   check_device_image();
 endtask
 
-// DR-22: single-beat reads of rotating IDs, one AR a cycle, all row hits on both PCs, so the R
-// register is busy in every cycle and lines that meet a busy R register wait in the ROB
+// DR-22: single-beat reads of rotating IDs, one AR a cycle, all row hits on both PCs, so lines
+// arrive and bypass into the R register in every cycle. Every 256 reads RREADY is low for one
+// cycle, which the bound allows, and the line that arrives then has to wait in the ROB while
+// younger lines keep arriving.
 task test_dr22_rob_behind_bypass();
   default_settings();
   refresh_enable = 1'b0;
@@ -438,8 +454,14 @@ task test_dr22_rob_behind_bypass();
   for (int bank = 0; bank < 4; bank++) read_line(line_address(1'(pc), bank, 10, 0), 1);
   wait_idle(4000, "row opening reads");
   start_response_watch();
-  for (int i = 0; i < 3000; i++) begin
+  for (int i = 0; i < 4000; i++) begin
     read_line(line_address(1'(i % 2), (i / 2) % 4, 10, (i / 8) % 16), 16 + i % 200);
+    if (i % 256 == 100) begin
+      @(negedge vif.clk);
+      ready_percent = 0;
+      @(negedge vif.clk);
+      ready_percent = 100;
+    end
     while (ar_queue.size() > 2) @(posedge vif.clk);
   end
   wait_idle(20000, "single-beat read stream");
@@ -531,72 +553,110 @@ task test_dr23_refsb_own_bank();
   expect_true(own_bank_refreshes > 0, "no REFSB to the aged read's own bank while it waited");
 endtask
 
-// DR-24: all-bank pull-ins around an AR handshake of a read that hits an open row
-task test_dr24_pull_in_at_hit();
+// DR-24: pull-ins around an AR handshake of a read that hits an open row. The read counts when
+// the row is open and no refresh is due at its handshake, as the idle latency target requires.
+int pull_in_measured;
+int pull_in_met;
+int pull_in_worst;
+
+task hit_read_at_rise(longint unsigned address, int bank, int row, int offset, string mode);
+  longint unsigned accepted;
+  longint rise;
+  longint from_rise;
+  int latency;
+  int waited;
+  int debt;
   int budget;
-  int measured;
-  int met;
-  int worst;
+  bit hit;
+  budget = (timing.rl + 1) / 2 + 10;
+  rise = longint'(cycle) + cycles_to_rise(0);
+  wait_phase(0, offset, 2);
+  accepted = ar_count;
+  read_line(address, 2);
+  while (ar_count == accepted) @(negedge vif.clk);
+  debt = rules.debt[0];
+  hit = rules.open[0][bank] && rules.open_row[0][bank] == row && debt <= 0;
+  from_rise = longint'(last_ar_cycle) - rise;
+  waited = 0;
+  while (vif.r_valid !== 1'b1 && waited < 2000) begin
+    @(posedge vif.clk);
+    waited++;
+  end
+  latency = int'(cycle - last_ar_cycle);
+  $display(
+      "pull-in at a hit (%s): AR handshake %0d cycles from the debt rise, debt %0d, row %s, first RVALID after %0d cycles, budget %0d",
+      mode, from_rise, debt, rules.open[0][bank] ? "open" : "closed", latency, budget);
+  if (hit) begin
+    pull_in_measured++;
+    if (latency > pull_in_worst) pull_in_worst = latency;
+    if (from_rise >= -2 && from_rise <= 2) pull_in_met++;
+    expect_true(latency <= budget, $sformatf(
+                "%s: read hitting an open row, AR %0d cycles from the debt rise: first RVALID after %0d cycles, target %0d",
+                mode, from_rise, latency, budget));
+  end
+  wait_idle(4000, "read at the pull-in");
+endtask
+
+task set_page_policy(thb_page_e policy);
+  page_policy = policy;
+  reg_write(REG_SCHED0, {16'(age_cap), 14'd0, 2'(page_policy)});
+endtask
+
+task test_dr24_pull_in_at_hit();
+  longint unsigned address;
+  pull_in_measured = 0;
+  pull_in_met = 0;
+  pull_in_worst = 0;
+  address = line_address(1'b0, 2, 77, 0);
+
+  // all-bank: the bank is closed under closed paging once an interval, so that pull-ins bring
+  // the debt down again, and reopened shortly before the rise
   default_settings();
   apply_reset(10);
   initialize();
-  budget = (timing.rl + 1) / 2 + 10;
-  measured = 0;
-  met = 0;
-  worst = 0;
   repeat (2000) @(posedge vif.clk);
   for (int offset = -6; offset <= 6; offset++) begin
-    longint unsigned address;
-    longint unsigned accepted;
-    longint rise;
-    int latency;
-    int waited;
-    bit hit;
-    int debt;
-    address = line_address(1'b0, 2, 77, 0);
-
-    // close the bank under closed paging, so that pull-ins can bring the debt down again
-    page_policy = PAGE_CLOSED;
-    reg_write(REG_SCHED0, {16'(age_cap), 14'd0, 2'(page_policy)});
+    set_page_policy(PAGE_CLOSED);
     read_line(address + 64 * 30, 1);
     wait_idle(4000, "bank closing read");
     wait_phase(0, -150, 0);
-    page_policy = PAGE_OPEN;
-    reg_write(REG_SCHED0, {16'(age_cap), 14'd0, 2'(page_policy)});
+    set_page_policy(PAGE_OPEN);
     read_line(address, 1);
     wait_idle(4000, "row opening read");
-    rise = longint'(cycle) + cycles_to_rise(0);
-    wait_phase(0, offset, 2);
-    accepted = ar_count;
-    read_line(address + 128 * (1 + (offset + 6) % 14), 2);
-    while (ar_count == accepted) @(negedge vif.clk);
-    debt = rules.debt[0];
-    hit = rules.open[0][2] && rules.open_row[0][2] == 77 && debt <= 0;
+    hit_read_at_rise(address + 128 * (1 + (offset + 6) % 14), 2, 77, offset, "all-bank");
+  end
+
+  // per-bank: the open bank is the last one owed in its round, so the pull-in at the next rise
+  // can only go to it
+  default_settings();
+  refresh_per_bank = 1'b1;
+  apply_reset(10);
+  initialize();
+  repeat (2000) @(posedge vif.clk);
+  for (int offset = -3; offset <= 4; offset++) begin
+    int waited;
+    int owed;
+    read_line(address, 1);
+    wait_idle(4000, "row opening read");
     waited = 0;
-    while (vif.r_valid !== 1'b1 && waited < 2000) begin
+    owed = 0;
+    while (waited < 8000) begin
+      owed = 0;
+      for (int b = 0; b < num_banks; b++) if (!rules.refreshed_in_round[0][b]) owed++;
+      if (owed == 1 && !rules.refreshed_in_round[0][2]) break;
       @(posedge vif.clk);
       waited++;
     end
-    latency = int'(cycle - last_ar_cycle);
-    $display(
-        "pull-in at a hit: AR handshake %0d cycles from the debt rise, debt %0d, row %s, first RVALID after %0d cycles, budget %0d",
-        longint'(last_ar_cycle) - rise, debt, rules.open[0][2] ? "open" : "closed", latency,
-        budget);
-    if (hit) begin
-      measured++;
-      if (latency > worst) worst = latency;
-      if (longint'(last_ar_cycle) - rise >= -2 && longint'(last_ar_cycle) - rise <= 2) met++;
-      expect_true(latency <= budget, $sformatf(
-                  "read hitting an open row, AR %0d cycles from the debt rise: first RVALID after %0d cycles, target %0d",
-                  longint'(last_ar_cycle) - rise, latency, budget));
-    end
-    wait_idle(4000, "read at the pull-in");
+    expect_true(owed == 1 && !rules.refreshed_in_round[0][2],
+                "per-bank: the round never came down to the open bank alone");
+    hit_read_at_rise(address + 128 * (1 + (offset + 3) % 14), 2, 77, offset, "per-bank");
   end
-  $display("pull-in at a hit: %0d reads hit an open row with no refresh due, %0d within 2 cycles of the rise, worst %0d",
-           measured, met, worst);
-  expect_true(met >= 3, $sformatf(
+  $display(
+      "pull-in at a hit: %0d reads hit an open row with no refresh due, %0d within 2 cycles of the rise, worst %0d",
+      pull_in_measured, pull_in_met, pull_in_worst);
+  expect_true(pull_in_met >= 6, $sformatf(
               "only %0d reads hit an open row with no refresh due within 2 cycles of a debt rise",
-              met));
+              pull_in_met));
 endtask
 
 // DR-25: ACT-bound traffic of both PCs under open paging, so scheduler PREs compete with the
@@ -779,4 +839,183 @@ task test_review_stress();
   expect_true(rules.refresh_commands[0] > 0 && rules.refresh_commands[1] > 0,
               "no refresh during the stress run");
   check_device_image();
+endtask
+
+// Requests whose handshake falls in each cycle of the SRE's wait, from the cycle after the last
+// PREA, REF or REFSB of the entry to the cycle in which the SRE appears when nothing arrives.
+// The entry starts SR_IDLE cycles after a read completes.
+function int sre_wait_bound(int kind, bit sre_seen);
+  int gap;
+  gap = sre_seen ? timing.tcke + timing.txs :
+      (refresh_enable ? (refresh_per_bank ? timing.trfcsb : timing.trfc) : timing.trp);
+  case (kind)
+    0: return (gap + timing.rl + timing.trcd + 1) / 2 + 10;
+    1: return (gap + timing.trcd + 1) / 2 + 12;
+    default: return (gap + timing.rl + timing.trcd + 1) / 2 + 20;
+  endcase
+endfunction
+
+function longint last_entry_command(longint from, longint through);
+  longint last;
+  last = -1;
+  foreach (row_events[i]) begin
+    if (row_events[i].cmd inside {ROW_PREA, ROW_REF, ROW_REFSB} &&
+        longint'(row_events[i].cycle) > from && longint'(row_events[i].cycle) <= through)
+      last = longint'(row_events[i].cycle);
+  end
+  return last;
+endfunction
+
+int sre_points_in_wait[3];
+
+// one pass over the wait with requests of one kind: 0 read, 1 full-line write, 2 partial write
+task sre_wait_pass(int kind, string mode);
+  longint done;
+  longint sre;
+  longint entry_end;
+  int first_offset;
+  int last_offset;
+  string kind_name;
+  longint unsigned wake;
+  kind_name = (kind == 0) ? "read" : ((kind == 1) ? "full-line write" : "partial write");
+  wake = line_address(1'b1, 3, 41, 0);
+
+  // the entry with nothing arriving
+  wake_read(wake, done);
+  wait_power(PWR_SELF_REF, 4000, {mode, ": self-refresh entry"});
+  sre = first_row_event(ROW_SRE, done);
+  entry_end = last_entry_command(done, sre);
+  first_offset = int'(entry_end - done);
+  last_offset = int'(sre - done);
+  $display("%s: last PREA, REF or REFSB of the entry %0d cycles and SRE %0d cycles after the wake read completed",
+           mode, first_offset, last_offset);
+  expect_true(sre > 0 && entry_end > 0 && sre > entry_end, {mode, ": no entry seen"});
+
+  for (int offset = -1; offset <= last_offset - first_offset + 2; offset++) begin
+    longint handshake;
+    longint arrival;
+    longint column;
+    longint sre_now;
+    longint entry_now;
+    longint unsigned address;
+    int latency;
+    int limit;
+    int waited;
+    bit in_wait;
+    bit debt_ok;
+    string what;
+    tb_burst burst;
+    what = $sformatf("%s, %s %0d cycles into the wait", mode, kind_name, offset);
+    wait_power(PWR_SELF_REF, 4000, {what, ": self-refresh entry"});
+    wake_read(wake, done);
+
+    // Send the request so that its handshake comes offset cycles after the latest PREA, REF or
+    // REFSB of the entry, two cycles after it is queued. Without refresh the entry repeats
+    // exactly. With refresh its refreshes depend on the debt, so the entry is followed live.
+    waited = refresh_enable ? 0 : 3000;
+    if (!refresh_enable) repeat (first_offset + offset - 3) @(posedge vif.clk);
+    while (waited < 3000) begin
+      longint latest;
+      @(negedge vif.clk);
+      #1;
+      waited++;
+      latest = last_entry_command(done, longint'(cycle));
+      if (first_row_event(ROW_SRE, done) >= 0) break;
+      if (latest >= 0 && longint'(cycle) >= latest + offset - 2) break;
+    end
+    address = line_address(1'(offset % 2), 4 + offset % 8, 90 + offset, (offset + kind) % 16);
+    if (kind == 2) begin
+      burst = make_burst(1'b1, 7, address + 4, 0, 3, BURST_INCR);
+      send_write(burst);
+      while (w_queue.size() != 0) @(negedge vif.clk);
+      handshake = longint'(cycle) - 1;
+    end else lone_request(kind != 0, address, handshake, arrival);
+    debt_ok = rules.debt[0] <= 0 && rules.debt[1] <= 0;
+
+    // first RVALID for a read, first WR of the line for a write
+    column = -1;
+    waited = 0;
+    while (column < 0 && waited < 1000) begin
+      if (kind == 0 && vif.r_valid === 1'b1) column = longint'(cycle);
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (kind != 0 && vif.phy_req.col[s].cmd inside {COL_WR, COL_WRA}) column = longint'(cycle);
+      end
+      if (column < 0) begin
+        @(negedge vif.clk);
+        waited++;
+      end
+      if (rules.debt[0] > 0 || rules.debt[1] > 0) debt_ok = 1'b0;
+    end
+    wait_idle(4000, what);
+    expect_true(column >= 0, {what, ": no response or WR"});
+
+    // An SRE carried after the request's handshake window must not happen while it waits. The
+    // handshake is in the wait when it follows the entry's last PREA, REF or REFSB and the SRE
+    // had not been carried before it.
+    entry_now = last_entry_command(done, column);
+    sre_now = first_row_event(ROW_SRE, done);
+    if (sre_now > column) sre_now = -1;
+    limit = (kind == 0) ? 2 : 1;
+    expect_true(sre_now < 0 || sre_now <= handshake + limit, $sformatf(
+                "%s: SRE %0d cycles after the handshake, while the request waited", what,
+                sre_now - handshake));
+    in_wait = entry_now > 0 && handshake > entry_now && (sre_now < 0 || sre_now >= handshake);
+    latency = int'(column - handshake);
+    $display("%s: handshake %0d cycles after the last entry command, SRE %s, %0d cycles to %s, bound %0d%s",
+             what, handshake - entry_now, (sre_now >= 0) ? "carried" : "withdrawn", latency,
+             kind == 0 ? "the first RVALID" : "the WR", sre_wait_bound(kind, sre_now >= 0),
+             in_wait && debt_ok ? "" :
+             " (outside the wait, not bounded)");
+    if (in_wait && debt_ok) begin
+      sre_points_in_wait[kind]++;
+      expect_true(latency <= sre_wait_bound(kind, sre_now >= 0), $sformatf(
+                  "%s: %0d cycles, bound %0d", what, latency, sre_wait_bound(kind, sre_now >= 0)));
+    end
+
+    // leave self-refresh and the entry behind before the next point
+    if (rules.power == PWR_SELF_REF) begin
+      wake_read(wake, done);
+    end
+  end
+endtask
+
+task sre_wait_run(bit ecc, bit refresh);
+  string mode;
+  default_settings();
+  ecc_mode = ecc;
+  model.unwritten_known = !ecc;
+  refresh_enable = refresh;
+  sr_enable = 1'b1;
+  sr_idle = 40;
+  apply_reset(10);
+  initialize();
+  start_phy_watch();
+  row_events.delete();
+  record_rows = 1'b1;
+  mode = $sformatf("%s, refresh %s", ecc ? "ECC" : "no ECC", refresh ? "on" : "off");
+  if (ecc) begin
+    for (int offset = 0; offset < 80; offset++)
+    write_line(line_address(1'(offset % 2), 4 + offset % 8, 90 + offset, (offset + 2) % 16), 1);
+    write_line(line_address(1'b1, 3, 41, 0), 1);
+    wait_idle(20000, "prefill");
+    settle_writes();
+  end
+  if (ecc) sre_wait_pass(2, mode);
+  else begin
+    sre_wait_pass(0, mode);
+    sre_wait_pass(1, mode);
+  end
+  record_rows = 1'b0;
+  check_device_image();
+endtask
+
+task test_sre_wait_requests();
+  sre_points_in_wait = '{0, 0, 0};
+  sre_wait_run(1'b0, 1'b0);
+  sre_wait_run(1'b1, 1'b0);
+  sre_wait_run(1'b0, 1'b1);
+  $display("requests in the SRE's wait: %0d reads, %0d full-line writes, %0d partial writes",
+           sre_points_in_wait[0], sre_points_in_wait[1], sre_points_in_wait[2]);
+  expect_true(sre_points_in_wait[0] >= 4 && sre_points_in_wait[1] >= 4 && sre_points_in_wait[2] >= 2,
+              "too few requests fell in the SRE's wait");
 endtask
