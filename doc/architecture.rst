@@ -331,9 +331,10 @@ power states and shutdown), which takes the free bank used least recently. A
 stream of sequential lines visits the banks in turn, so the free bank it used
 least recently is the one it opens next, and a REFSB there stalls the stream
 for tRFCSB. With the least recently used bank, full-line write streaming with
-per-bank refresh reached 86.1% of the data bus and read streaming 97.0%
+per-bank refresh reached 84% to 86% of the data bus and read streaming 97.0%
 (``test_write_streaming`` and ``test_target_streaming`` of ``make test``),
-against 96.8% and 99.6% with the most recently used bank.
+against 96.7% and 99.6% with the most recently used bank. The two-to-one mix
+of ``test_mixed_stream`` gave 78.3% and 76.2%.
 
 While the debt is at or below zero, a sequence that has not yet issued its
 refresh is dropped as soon as ``idle`` falls. The unit returns to its idle

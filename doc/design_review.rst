@@ -253,9 +253,9 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        cycles ends. The interface specification now states the rule, and the
        assertion ``pull_in_closes_no_bank`` of the refresh unit checks that a
        PRE or PREA of a refresh sequence issues only at a positive debt.
-     - ``test_dr24_pull_in_at_hit`` (all-bank pull-ins at 13 phases around the
-       AR handshake of a row hit, first RVALID within the idle latency
-       target), and the assertion in every top-level test
+     - ``test_dr24_pull_in_at_hit`` (all-bank and per-bank pull-ins at phases
+       around the AR handshake of a row hit, first RVALID within the idle
+       latency target), and the assertion in every top-level test
    * - DR-25
      - A scheduler PRE placed in the only free row slot of a cycle, while both
        pseudo-channels offer an allowed ACT, lets one pseudo-channel fall two
