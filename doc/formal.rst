@@ -28,6 +28,10 @@ Properties
    * - refresh is never postponed past its credit limit
      - refresh
      - ``-PULL_IN <= debt <= POSTPONE`` on the debt of each pseudo-channel
+   * - in per-bank mode every bank is refreshed once in each round
+     - refresh
+     - no REFSB goes to a bank already refreshed in the round of its
+       pseudo-channel, or to the bank of the previous REFSB
    * - every accepted request returns exactly once, to its own ID (at most once)
      - fe
      - a table of open bursts in AR and AW order: each R beat and B belongs to an
@@ -59,9 +63,9 @@ task                     unit and harness                                  mode 
                          places the picks that the engine allows
 ``timing_deep``          as ``timing_bmc``                                 bounded      10
 ``timing_prove``         as ``timing_bmc``, with the induction step        k-induction  10
-``refresh_prove``        ``thb_refresh``, free TEMP, idle flags and bank   k-induction  20
-                         state, maintenance grants within the urgency
-                         bound
+``refresh_prove``        ``thb_refresh``, free TEMP, idle flags, bank      k-induction  20
+                         state and queued banks, maintenance grants
+                         within the urgency bound
 ``sched_bmc``            ``thb_sched`` of PC0, free requests on two rows   bounded      9
                          and two columns, free issue
 ``fe_bmc``               ``thb_axi_fe``, an AXI master within the port     bounded      12
@@ -142,8 +146,9 @@ urgent unit has counted in its counter the slots since it became urgent. The
 harness checks that this count stays within U (31 slots at formal size) while
 the unit is urgent, which with U below the shortest interval gives the upper
 limit. It also checks that a unit refreshes early only above ``-PULL_IN``,
-that the maintenance candidate belongs to the unit that owns it and that a
-close waits at most tCCD / 2 + 2 cycles. With these invariants a window of 20
+that the maintenance candidate belongs to the unit that owns it, that a
+close waits at most tCCD / 2 + 2 cycles and that the target of a busy per-bank
+unit is still owed in its round. With these invariants a window of 20
 cycles, which holds a tick and the U slots after it, closes the induction, and
 the proof covers every refresh round, not only the first.
 
@@ -208,8 +213,8 @@ took about 13 minutes. It was not run on a machine with 2 cores.
 =================  ========  ======  ==============================================
 task               result    time    reached
 =================  ========  ======  ==============================================
-``refresh_prove``  PASS      67 s    proof by k-induction
-``refresh_cover``  PASS      73 s    both urgent cases
+``refresh_prove``  PASS      40 s    proof by k-induction
+``refresh_cover``  PASS      36 s    both urgent cases
 ``sched_bmc``      PASS      264 s   depth 9
 ``sched_cover``    PASS      243 s   every case
 ``timing_bmc``     PASS      482 s   depth 7
@@ -217,6 +222,9 @@ task               result    time    reached
 ``fe_bmc``         PASS      739 s   depth 12
 ``fe_cover``       PASS      277 s   every case
 =================  ========  ======  ==============================================
+
+The two refresh rows come from a later run of those two tasks alone, after the
+REFSB choice and the round check were added.
 
 In an earlier run under a heavier load, ``timing_deep`` (then the default
 timing task) reached step 7 of 10 within its 600 s.
