@@ -550,8 +550,9 @@ becomes positive is withdrawn, and the refreshes are issued before it is
 offered again. An SRE carried in the cycle in which a debt rises stands,
 because the device refreshes itself and both debts restart at zero on SRX. An
 SRE that has not issued when a request arrives, when ``SR_REQ`` is cleared
-after it caused the entry, or when ``cattrip`` rises, is withdrawn as well, and
-the channel stays active. It leaves self-refresh (SRX) when a request
+after it caused the entry, or when ``cattrip`` rises, is withdrawn as well. The
+channel then stays active, or after ``cattrip`` shuts down as given in
+`Catastrophic temperature`_. It leaves self-refresh (SRX) when a request
 arrives, or when ``SR_REQ`` is cleared if ``SR_REQ`` caused the entry. While in
 self-refresh the counters are held, and on SRX both debts and both counters
 restart at zero. If power-down is active when self-refresh is due, the channel
