@@ -18,6 +18,7 @@ tb_burst writes_waiting_seen[$];
 tb_burst w_head_seen;
 bit response_watch_on = 1'b0;
 longint refresh_slots[NUM_PC][$];
+int refresh_banks[NUM_PC][$];
 
 function void clear_responses();
   read_active.delete();
@@ -27,7 +28,10 @@ function void clear_responses();
   read_lines.delete();
   writes_waiting_seen.delete();
   w_head_seen = null;
-  for (int pc = 0; pc < NUM_PC; pc++) refresh_slots[pc].delete();
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    refresh_slots[pc].delete();
+    refresh_banks[pc].delete();
+  end
 endfunction
 
 // one sample a cycle, taken at the falling edge after the handshakes of cycle now
@@ -95,8 +99,10 @@ function void sample_responses(longint now);
   for (int s = 0; s < NUM_SLOTS; s++) begin
     thb_row_slot_t command;
     command = vif.phy_req.row[s];
-    if (command.cmd inside {ROW_REF, ROW_REFSB})
+    if (command.cmd inside {ROW_REF, ROW_REFSB}) begin
       refresh_slots[command.pc].push_back(2 * (now + 1) + s);
+      refresh_banks[command.pc].push_back((command.cmd == ROW_REFSB) ? int'(command.bank) : -1);
+    end
   end
 endfunction
 
@@ -231,7 +237,8 @@ function int refresh_close_bound(bit per_bank);
 endfunction
 
 // The age cap bound of one request that waits: from the later of its aged cycle and the last
-// column command of every older request of its PC, plus U for each refresh of the PC on the way.
+// column command of every older request of its PC, plus U for each refresh of the PC on the way,
+// and U - tRREFD + tRFCSB for a REFSB to the request's own bank.
 task aged_first_command(tb_line_request request, longint entry, string what, bit per_bank = 1'b0,
                         int limit = 4000);
   longint settled;
@@ -242,6 +249,7 @@ task aged_first_command(tb_line_request request, longint entry, string what, bit
   int pc;
   int waited;
   int refreshes;
+  int own_bank;
   pc = request.location.pc;
   aged = entry + age_cap;
   settled = -1;
@@ -262,13 +270,18 @@ task aged_first_command(tb_line_request request, longint entry, string what, bit
   if (request.first_slot < 0) return;
   start = (settled > aged) ? settled : aged;
   refreshes = 0;
-  foreach (refresh_slots[pc][i])
-  if (refresh_slots[pc][i] >= 2 * start && refresh_slots[pc][i] <= request.first_slot) refreshes++;
+  own_bank = 0;
+  foreach (refresh_slots[pc][i]) begin
+    if (refresh_slots[pc][i] < 2 * start || refresh_slots[pc][i] > request.first_slot) continue;
+    if (refresh_banks[pc][i] == request.location.bank) own_bank++;
+    else refreshes++;
+  end
   first_cycle = request.first_slot / 2;
-  bound = start + age_cap_bound(request.is_write) + (refreshes * refresh_close_bound(per_bank) + 1) / 2;
+  bound = start + age_cap_bound(request.is_write) + (refreshes * refresh_close_bound(per_bank) +
+      own_bank * (refresh_close_bound(per_bank) - timing.trrefd + timing.trfcsb) + 1) / 2;
   $display(
-      "%s: entered cycle %0d, aged %0d, older requests done %0d, first column command in cycle %0d, %0d refreshes on the way, bound cycle %0d",
-      what, entry, aged, settled, first_cycle, refreshes, bound);
+      "%s: entered cycle %0d, aged %0d, older requests done %0d, first column command in cycle %0d, %0d refreshes and %0d to its bank on the way, bound cycle %0d",
+      what, entry, aged, settled, first_cycle, refreshes, own_bank, bound);
   expect_true(first_cycle <= bound, $sformatf(
               "%s: first column command in cycle %0d, %0d cycles past the age cap bound", what,
               first_cycle, first_cycle - bound));
