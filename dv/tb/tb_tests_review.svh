@@ -479,6 +479,27 @@ task test_dr22_rob_behind_bypass();
   end
   wait_idle(20000, "single-beat read stream");
   check_response_times("single-beat read stream", 1'b0);
+
+  // RREADY low in every other cycle, row hits of PC1 and every 32 reads an older read of PC0
+  // to another row, whose line returns after younger ones
+  start_response_watch();
+  fork
+    begin
+      for (int i = 0; i < 2000; i++) begin
+        if (i % 32 == 0) read_line(line_address(1'b0, 7, 20 + (i / 32) % 2, i % 16), 15);
+        read_line(line_address(1'b1, i % 4, 10, (i / 4) % 16), 16 + i % 200);
+        while (ar_queue.size() > 2) @(posedge vif.clk);
+      end
+      wait_idle(20000, "reads under RREADY low every other cycle");
+      ready_percent = 100;
+    end
+    while (!axi_idle() || ready_percent != 100) begin
+      @(negedge vif.clk);
+      ready_percent = (ready_percent == 0) ? 100 : 0;
+    end
+  join
+  ready_percent = 100;
+  check_response_times("reads under RREADY low every other cycle", 1'b0);
 endtask
 
 // DR-23: in per-bank mode every refresh is urgent at once, and the bank that a hit stream keeps
