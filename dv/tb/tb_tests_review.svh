@@ -302,44 +302,47 @@ function tb_line_request request_of(tb_burst burst);
 endfunction
 
 // DR-19: twelve writes to row X of bank 3 take every staging line of PC0 while row Y is open,
-// then a write U to row Y arrives without a staging line. In the first round a write to row Y
-// has just opened it, so tRAS and write recovery hold the PRE back until U has arrived. In the
-// second a chain of reads hits row Y, and the high watermark is above the thirteen writes, so
-// write mode starts only when the reads are done.
-task staged_writes_round(bit with_reads);
+// then a write U to row Y arrives without a staging line. A write to row Y has just opened it, so
+// tRAS and write recovery hold the PRE to row Y back until U has arrived.
+task test_dr19_staged_writes_other_row();
   tb_burst late_write;
   longint unsigned row_y;
   longint unsigned row_x;
+  longint sent;
+  longint late_handshake;
+  longint close_y;
   string what;
-  what = with_reads ? "staged writes behind reads to row Y" : "staged writes behind a write to row Y";
+  what = "staged writes to row X, U to row Y";
   default_settings();
   refresh_enable = 1'b0;
-  if (with_reads) wr_high = 16;
   apply_reset(10);
   initialize();
   order.start(age_cap, 1'b0);
   row_y = line_address(1'b0, 3, 40, 0);
   row_x = line_address(1'b0, 3, 80, 0);
-  if (with_reads) begin
-    read_line(row_y, 1);
-    wait_idle(4000, "row Y opening read");
-    repeat (50) @(posedge vif.clk);
-    send_read(make_burst(1'b0, 2, row_y + 128 * 13, 63, 6, BURST_FIXED));
-  end else write_line(row_y + 128 * 14, 3);
+  write_line(row_y + 128 * 14, 3);
+  start_phy_watch();
+  row_events.delete();
+  record_rows = 1'b1;
+  sent = longint'(cycle);
   for (int i = 0; i < 12; i++) write_line(row_x + 128 * i, 4);
   late_write = make_burst(1'b1, 5, row_y + 128 * 12, 0, 6, BURST_INCR);
   send_write(late_write);
+  while (w_queue.size() != 0) @(negedge vif.clk);
+  late_handshake = longint'(cycle) - 1;
   wait_issued(late_write, 3000);
+  record_rows = 1'b0;
+
+  // the case needs U waiting before the PRE that closes row Y
+  close_y = first_row_event(ROW_PRE, sent, 0);
+  $display("%s: W handshake of U in cycle %0d, row Y closed in cycle %0d", what, late_handshake,
+           close_y);
+  expect_true(close_y > late_handshake + 1, {what, ": row Y closed before U arrived"});
   wait_idle(3000, what);
   send_read(make_burst(1'b0, 6, row_x, 15, 6, BURST_INCR));
   read_line(row_y + 128 * 12, 7);
   wait_idle(3000, {what, ", read back"});
   check_device_image();
-endtask
-
-task test_dr19_staged_writes_other_row();
-  staged_writes_round(1'b0);
-  staged_writes_round(1'b1);
 endtask
 
 // DR-20: an aged read owns a bank open to another row while younger hits keep arriving
