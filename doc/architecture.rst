@@ -310,8 +310,8 @@ A refresh sequence per pseudo-channel (``thb_refresh_pc``) starts at one of
 three conditions: urgency, a positive debt with a free target or the scheduler
 idle, or a pull-in while the scheduler is idle, a closed target is owed and the
 debt is above ``-PULL_IN``. The scheduler's ``idle`` output stands for "holds
-no request", and its ``bank_queued`` output marks the banks that hold a line
-whose last column command has not issued. A bank is free when its
+no request", and its ``bank_queued`` output marks the banks for which it holds
+a line whose last column command has not issued. A bank is free when its
 ``bank_queued`` bit is low. In all-bank mode the target is free when no bank is
 queued.
 
@@ -334,7 +334,7 @@ for tRFCSB. With the least recently used bank, full-line write streaming with
 per-bank refresh reached 84% to 86% of the data bus and read streaming 97.0%
 (``test_write_streaming`` and ``test_target_streaming`` of ``make test``),
 against 96.7% and 99.6% with the most recently used bank. The two-to-one mix
-of ``test_mixed_stream`` gave 78.3% and 76.2%.
+of ``test_mixed_stream`` gave 78.3% and 76.2% in the same order.
 
 While the debt is at or below zero, a sequence that has not yet issued its
 refresh is dropped as soon as ``idle`` falls. The unit returns to its idle
@@ -359,7 +359,7 @@ due_under_load_on_idle_banks   a due sequence that is not urgent starts with the
                                scheduler busy only on free banks
 per_bank_start_on_free_bank    a per-bank start with a free owed bank takes one
 refresh_once_per_round         no REFSB goes to a bank already refreshed in the
-                               round
+                               round or to the bank of the previous REFSB
 pull_in_closes_no_bank         a PRE or PREA of a sequence issues only at a
                                positive debt
 withdrawn_pull_in_releases     a dropped sequence is idle with no block in the
