@@ -3,9 +3,9 @@
 # intervals of 32, 64 and 128 slots, POSTPONE of 1 or 2, PULL_IN of 0 or 1, PD_IDLE and SR_IDLE
 # of 0 to 3. The locked registers and REF_EN are held, TEMP and the live registers are free.
 #
-# The debt limits are proved by k-induction at k = 20 cycles. At formal size U is 31 slots, so
-# 20 cycles hold the tick that makes a unit urgent and the refresh that must follow within U,
-# and the invariants of the harness carry the rest.
+# The debt limits and the per-bank round are proved by k-induction at k = 20 cycles. At formal
+# size U is 31 slots, so 20 cycles hold the tick that makes a unit urgent and the refresh that
+# must follow within U, and the invariants of the harness carry the rest.
 [tasks]
 prove default
 cover default
