@@ -34,6 +34,7 @@ module thb_sched
     output thb_stg_load_t                                          stg_load,
     input  logic          [  STAGES_PER_PC-1:0]                    stg_idle,
     input  logic          [  STAGES_PER_PC-1:0]                    stg_ready,
+    output logic          [  CFG.NUM_BANKS-1:0]                    bank_queued,
     output logic                                                   idle
 );
 
@@ -99,6 +100,7 @@ module thb_sched
   logic          [               NB-1:0]         keep_bank_q;
   logic          [               NB-1:0]         aged_bank_q;
   logic          [               NB-1:0]         pre_need_q;
+  logic          [               NB-1:0]         bank_queued_q;
 
   // queue interface
   logic          [               QW-1:0]         rd_alloc;
@@ -116,6 +118,8 @@ module thb_sched
   logic          [               NB-1:0]         wrq_aged_part;
   logic          [               NB-1:0]         rdq_need_part;
   logic          [               NB-1:0]         wrq_need_part;
+  logic          [               NB-1:0]         rdq_queued_part;
+  logic          [               NB-1:0]         wrq_queued_part;
   logic          [               NB-1:0]         keep_bank;
   logic          [               NB-1:0]         two_hit_bank;
   logic          [               NB-1:0]         aged_bank;
@@ -402,6 +406,7 @@ module thb_sched
       .keep_part       (rdq_keep_part),
       .aged_part       (rdq_aged_part),
       .pre_need_part   (rdq_need_part),
+      .queued_part     (rdq_queued_part),
       .col_excl_valid  (col_q.valid & ~col_q.write),
       .col_excl_index  (col_q.index),
       .last_valid      (last_valid_q & ~last_write_q),
@@ -509,6 +514,7 @@ module thb_sched
       .keep_part       (wrq_keep_part),
       .aged_part       (wrq_aged_part),
       .pre_need_part   (wrq_need_part),
+      .queued_part     (wrq_queued_part),
       .col_excl_valid  (col_q.valid & col_q.write),
       .col_excl_index  (col_q.index),
       .last_valid      (last_valid_q & last_write_q),
@@ -835,6 +841,16 @@ module thb_sched
     end
   end
 
+  // banks with a line still to finish, as they stand after this cycle
+  logic [NB-1:0] bank_queued_d;
+
+  always_comb begin
+    bank_queued_d = rdq_queued_part | wrq_queued_part;
+    if (col_q.valid && !(col_fire && col_q.completes)) bank_queued_d[col_q.bank] = 1'b1;
+    if (rd_insert) bank_queued_d[rd_bank] = 1'b1;
+    if (wr_fire) bank_queued_d[wr_bank] = 1'b1;
+  end
+
   // counts and ready
   logic [QUEUE_COUNT_WIDTH-1:0] rd_count_d;
   logic [QUEUE_COUNT_WIDTH-1:0] wr_count_d;
@@ -875,6 +891,7 @@ module thb_sched
       keep_bank_q <= '0;
       aged_bank_q <= '0;
       pre_need_q <= '0;
+      bank_queued_q <= '0;
     end else begin
       col_q <= col_d;
       act_q <= act_d;
@@ -896,6 +913,7 @@ module thb_sched
       keep_bank_q <= keep_bank;
       aged_bank_q <= aged_bank;
       pre_need_q <= pre_need_bank;
+      bank_queued_q <= bank_queued_d;
 
       if (hold_start) begin
         hold_write_q <= aged_write_older;
@@ -951,6 +969,7 @@ module thb_sched
   end
 
   assign stg_load = stg_load_q;
+  assign bank_queued = bank_queued_q;
   assign rd_req_ready = rd_ready_q;
   assign wr_req_ready = wr_ready_q;
   assign idle = rdq_empty & wrq_empty & ~col_q.valid & ~act_q.valid & ~pre_q.valid;

@@ -61,6 +61,7 @@ module thb_sched_queue
     output logic [             NB-1:0]                     keep_part,
     output logic [             NB-1:0]                     aged_part,
     output logic [             NB-1:0]                     pre_need_part,
+    output logic [             NB-1:0]                     queued_part,
     input  logic                                           col_excl_valid,
     input  logic [             QW-1:0]                     col_excl_index,
     input  logic                                           last_valid,
@@ -445,6 +446,16 @@ module thb_sched_queue
 
   always_comb begin
     for (int b = 0; b < NB; b++) keep_part[b] = |(entry_eligible & entry_hit & in_bank[b]);
+  end
+
+  // the column candidate's entry is left out, the caller adds it back unless its last command goes
+  logic [QD-1:0] queued_other;
+
+  always_comb begin
+    for (int e = 0; e < QD; e++) begin
+      queued_other[e] = live[e] & ~(col_excl_valid & (col_excl_index == QW'(e)));
+    end
+    for (int b = 0; b < NB; b++) queued_part[b] = |(queued_other & in_bank[b]);
   end
 
   // pick stage

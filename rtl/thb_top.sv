@@ -76,6 +76,7 @@ module thb_top
   logic [NUM_PC-1:0][NB-1:0][RW-1:0] bank_row;
   logic [NUM_PC-1:0][NB-1:0]         act_soon;
   logic [NUM_PC-1:0][NB-1:0]         ref_block;
+  logic [NUM_PC-1:0][NB-1:0]         bank_queued;
 
   // write staging
   thb_stg_load_t [NUM_PC-1:0]                     stg_load;
@@ -161,6 +162,7 @@ module thb_top
         .stg_load    (stg_load[pc]),
         .stg_idle    (stg_idle[pc]),
         .stg_ready   (stg_ready[pc]),
+        .bank_queued (bank_queued[pc]),
         .idle        (sched_idle[pc])
     );
   end
