@@ -384,7 +384,8 @@ module thb_sched_queue
           & ~entry_block[e];
       pre_ready_d[e] = entry_eligible[e] & entry_open[e] & ~row_hit_q[e]
           & ~keep_bank[bank_q[e]] & ~entry_block[e];
-      stg_ready_d[e] = WRITE & live[e] & ~staged_q[e] & ~wait_q[e] & ~entry_blocked[e];
+      stg_ready_d[e] = WRITE & live[e] & ~staged_q[e] & ~wait_q[e] & ~entry_blocked[e]
+          & ~entry_block[e];
       aged_ready_d[e] = entry_aged[e] & ~wait_q[e];
       precharge_ok_d[e] = ~two_hit_bank[bank_q[e]];
     end
