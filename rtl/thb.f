@@ -23,9 +23,14 @@ rtl/thb_refresh_pc.sv
 rtl/thb_refresh_power.sv
 rtl/thb_regs.sv
 rtl/thb_sched.sv
+rtl/thb_sched_insert.sv
+rtl/thb_sched_mode.sv
 rtl/thb_sched_oldest.sv
 rtl/thb_sched_cross.sv
+rtl/thb_sched_pick.sv
 rtl/thb_sched_queue.sv
+rtl/thb_sched_queues.sv
+rtl/thb_sched_stage.sv
 rtl/thb_timing.sv
 rtl/thb_timing_bank.sv
 rtl/thb_timing_counter.sv

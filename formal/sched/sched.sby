@@ -21,7 +21,7 @@ prove: depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top thb_sched_formal thb_pkg.sv thb_sched_oldest.sv thb_sched_cross.sv thb_sched_queue.sv thb_sched.sv thb_sched_formal.sv
+read_slang -D FORMAL -D SYNTHESIS --top thb_sched_formal thb_pkg.sv thb_sched_oldest.sv thb_sched_cross.sv thb_sched_queue.sv thb_sched_queues.sv thb_sched_insert.sv thb_sched_mode.sv thb_sched_stage.sv thb_sched_pick.sv thb_sched.sv thb_sched_formal.sv
 prep -top thb_sched_formal
 
 [files]
@@ -29,5 +29,10 @@ prep -top thb_sched_formal
 ../../rtl/thb_sched_oldest.sv
 ../../rtl/thb_sched_cross.sv
 ../../rtl/thb_sched_queue.sv
+../../rtl/thb_sched_queues.sv
+../../rtl/thb_sched_insert.sv
+../../rtl/thb_sched_mode.sv
+../../rtl/thb_sched_stage.sv
+../../rtl/thb_sched_pick.sv
 ../../rtl/thb_sched.sv
 thb_sched_formal.sv
