@@ -233,16 +233,29 @@ Test names are top-level tests of the testbench unless the row says otherwise.
      - In per-bank mode a REFSB to the aged request's own bank delays its ACT
        by tRFCSB, which the U term of the age-cap bound L does not contain.
      - target missed
-     - Open. Proposed: charge U - tRREFD + tRFCSB for a REFSB to the request's
-       own bank.
-     - not yet
+     - Reproduced with tRFCSB at 600 slots, where the first RD of the aged
+       read came 100 to 143 cycles past L. The bound L of the interface
+       specification (section Age cap) now charges U - tRREFD + tRFCSB for a
+       REFSB to the request's own bank. The REFSB choice also passes over a
+       bank that holds a request unless the refresh is urgent and no owed bank
+       is free, and never sends two REFSBs in a row to one bank.
+     - ``test_dr23_refsb_own_bank`` (reference tRFCSB and 600 slots, four
+       phases of the urgent REFSB against the aging of the read)
    * - DR-24
      - A pull-in PREA that starts in the cycle of an AR handshake of a row hit
        still reaches the PHY, closes the row and pushes the read past the idle
        latency target.
      - target missed
-     - Open. Proposed: let a pull-in take only banks that are already closed.
-     - not yet
+     - Not reproduced. A pull-in starts only while the scheduler of its
+       pseudo-channel holds no request and only on closed banks (every bank
+       for a REF, a closed owed bank for a REFSB), so it has no row to close.
+       A request that arrives drops it before its settle wait of tCCD/2 + 2
+       cycles ends. The interface specification now states the rule, and the
+       assertion ``pull_in_closes_no_bank`` of the refresh unit checks that a
+       PRE or PREA of a refresh sequence issues only at a positive debt.
+     - ``test_dr24_pull_in_at_hit`` (all-bank pull-ins at 13 phases around the
+       AR handshake of a row hit, first RVALID within the idle latency
+       target), and the assertion in every top-level test
    * - DR-25
      - A scheduler PRE placed in the only free row slot of a cycle, while both
        pseudo-channels offer an allowed ACT, lets one pseudo-channel fall two

@@ -791,7 +791,11 @@ Y = max(tRAS, tCCD + max(tRTP, WL + 2 + tWR)) the time to close a bank. With the
 reference timing set the bounds are 83 cycles for a read and 160 for a write.
 The write term covers the staging registers held by younger writes and, in ECC
 mode, their RMW reads. With refresh enabled, each REF or REFSB of the
-pseudo-channel in the interval adds U slots (see `Refresh`_).
+pseudo-channel in the interval adds U slots (see `Refresh`_), except that a
+REFSB to the bank of R adds U - tRREFD + tRFCSB slots, because the ACT of R
+then waits tRFCSB where an ACT to another bank waits tRREFD. A REFSB starts on
+a bank that holds a request only at urgency, when no bank still owed in the
+round is free.
 
 Other resources
 ~~~~~~~~~~~~~~~
