@@ -45,6 +45,7 @@ module thb_cmd_stage
   localparam int unsigned SEND_COUNT_WIDTH = SEND_IDX_WIDTH + 1;
   localparam int unsigned WORD_DATA_WIDTH = SLOT_DATA_WIDTH;
   localparam int unsigned WORD_MASK_WIDTH = SLOT_DM_WIDTH;
+  localparam int unsigned WORDS_PER_ATOM = ATOM_WIDTH / WORD_DATA_WIDTH;
 
   typedef logic [ATOMS_PER_LINE-1:0] atom_mask_t;
 
@@ -225,7 +226,9 @@ module thb_cmd_stage
     end
   end
 
-  // slot words, an AND-OR over the stages because the stage count need not be a power of two
+  // Slot words, an AND-OR over the stages because the stage count need not be a power of two.
+  // The terms are ORed without a condition, so that synthesis builds a balanced tree and not a
+  // chain of multiplexers.
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       wdata_next[s].valid = pick[s].valid;
@@ -233,9 +236,14 @@ module thb_cmd_stage
       wdata_next[s].dm    = '0;
       for (int unsigned k = 0; k < STAGES_PER_PC; k++) begin
         for (int unsigned a = 0; a < ATOMS_PER_LINE; a++) begin
-          if (pick[s].valid && pick[s].stage == STAGE_IDX_WIDTH'(k) && pick[s].atom == 1'(a)) begin
-            wdata_next[s].data |= data[k][a][WORD_DATA_WIDTH*pick[s].word+:WORD_DATA_WIDTH];
-            wdata_next[s].dm   |= mask[k][a][WORD_MASK_WIDTH*pick[s].word+:WORD_MASK_WIDTH];
+          for (int unsigned w = 0; w < WORDS_PER_ATOM; w++) begin
+            logic hit;
+            hit = pick[s].valid && pick[s].stage == STAGE_IDX_WIDTH'(k) && pick[s].atom == 1'(a)
+                && pick[s].word == 1'(w);
+            wdata_next[s].data |= {WORD_DATA_WIDTH{hit}}
+                & data[k][a][WORD_DATA_WIDTH*w+:WORD_DATA_WIDTH];
+            wdata_next[s].dm |= {WORD_MASK_WIDTH{hit}}
+                & mask[k][a][WORD_MASK_WIDTH*w+:WORD_MASK_WIDTH];
           end
         end
       end
