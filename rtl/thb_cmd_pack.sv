@@ -293,6 +293,13 @@ module thb_cmd_pack
       row_pick0 == '0 && !col_offer[CC_INIT] && col_offer[col_turn ? CC_PC1 : CC_PC0] &&
       col_legal[0][col_turn ? CC_PC1 : CC_PC0] |-> col_issue[col_turn ? CC_PC1 : CC_PC0]);
 
+  // a scheduler PRE never takes slot 0 from an ACT that the rules allow there
+  a_act_ahead_of_pre :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_pick0[RC_PRE0] || row_pick0[RC_PRE1] |->
+      !(row_offer[RC_ACT0] && row_legal[0][RC_ACT0]) &&
+      !(row_offer[RC_ACT1] && row_legal[0][RC_ACT1]));
+
   a_row_once :
   assert property (@(posedge clk) disable iff (!rst_n) (row_pick0 & row_pick1) == '0);
   a_col_once :
