@@ -66,6 +66,7 @@ module thb_sched_formal
   thb_stg_load_t                                    stg_load;
   logic          [STAGES_PER_PC-1:0]                stg_idle;
   logic          [STAGES_PER_PC-1:0]                stg_ready;
+  logic          [    NUM_BANKS-1:0]                bank_queued;
   logic                                             idle;
 
   thb_sched #(
@@ -97,6 +98,7 @@ module thb_sched_formal
       .stg_load    (stg_load),
       .stg_idle    (stg_idle),
       .stg_ready   (stg_ready),
+      .bank_queued (bank_queued),
       .idle        (idle)
   );
 
@@ -401,6 +403,17 @@ module thb_sched_formal
     end
   end
 
+  // banks of the requests that have not issued their last column command
+  logic [NUM_BANKS-1:0] queued_expect;
+
+  always_comb begin
+    queued_expect = '0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (rd_live[t]) queued_expect[rd_bank[t]] = 1'b1;
+      if (wr_live[t]) queued_expect[wr_bank[t]] = 1'b1;
+    end
+  end
+
   logic held_rd_valid;
   logic held_wr_valid;
   thb_rd_req_t held_rd_req;
@@ -538,6 +551,7 @@ module thb_sched_formal
       if (pre_issue) assert (!(expect_valid && expect_bank == pre_cand.bank[BANK_WIDTH-1:0]));
 
       if (idle) assert (rd_live == '0 && wr_live == '0);
+      assert (bank_queued == queued_expect);
     end
   end
 
@@ -618,6 +632,9 @@ module thb_sched_formal
 
   idle_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> rd_live == '0 && wr_live == '0);
+
+  queued_banks_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_queued == queued_expect);
   // verilator lint_on SYNCASYNCNET
 `endif
 
