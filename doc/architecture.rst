@@ -87,6 +87,29 @@ forward copy from it is pending.
 Scheduler
 ---------
 
+Each pseudo-channel has its own scheduler, ``thb_sched``, built from these
+modules:
+
+===================  ======================================================================
+module               contents
+===================  ======================================================================
+thb_sched_insert     predecessor and forward decision, same-cycle order, queue counts and
+                     ready signals
+thb_sched_queues     read and write queue, cross order, registered per-bank summaries and
+                     ``bank_queued``
+thb_sched_queue      one queue: entries, age matrix, ready stage and the picks of each queue
+thb_sched_cross      order between read and write entries
+thb_sched_oldest     oldest-first grant over one request vector
+thb_sched_mode       read and write modes, watermarks and the hold of the aged mode
+thb_sched_stage      load of a staging register for the write that the write queue picks
+thb_sched_pick       choice between the two queues, empty-queue bypass, column, ACT and
+                     PRE candidate registers and the registered issue report
+===================  ======================================================================
+
+The candidate registers in ``thb_sched_pick`` drive ``act_cand``, ``pre_cand``
+and ``col_cand`` through the output masks only, so the timing engine sees them
+straight from flops.
+
 Queues and chain
 ~~~~~~~~~~~~~~~~
 
@@ -139,9 +162,13 @@ refresh and has ``act_soon`` set. An ACT offer is held while only limits of the
 pseudo-channel or channel block it (tRRD, tRREFD, tFAW, the row bus). It is
 replaced if its own bank becomes blocked or no longer needs it. An ACT
 therefore leaves in the first slot the timing engine allows. The PRE candidate
-is a bank open to a row that no waiting request hits and that the oldest
-waiting request needs. It is never a bank with a column candidate or with a
-line half issued.
+is a bank open to a row that no request able to issue hits and that the oldest
+waiting request needs. A read counts in read mode, a write in write mode once
+it holds a staging register, a write with RMW reads due in either mode, and no
+request that the age cap blocks. A write that waits for a staging register
+therefore never keeps a row open against the writes that hold one, and younger
+hits never keep a row open against the aged owner of the bank. The PRE
+candidate is never a bank with a column candidate or with a line half issued.
 
 A line's column commands go out on consecutive column turns of the
 pseudo-channel, atom 0 first, and only the last may carry auto-precharge. The
@@ -168,8 +195,9 @@ no write can issue and reads waiting                                read
 
 When aged reads and aged writes both wait, the mode follows the oldest aged
 request whose chain predecessor has issued. The mode is then held until that
-request and a batch of at least 4 column commands have issued. RMW reads issue
-in either mode.
+request and a batch of at least 4 column commands have issued, or until no
+request of the held mode can issue, because a lone aged request would otherwise
+hold a batch that never completes. RMW reads issue in either mode.
 
 Age cap
 ~~~~~~~
@@ -213,8 +241,10 @@ Write staging
 
 Each pseudo-channel has twelve staging registers in the command path. The
 scheduler loads an idle one for the oldest write whose chain predecessor has
-issued and whose bank has no older aged request, and never loads the same
-register in two consecutive cycles. In ECC
+issued, whose bank has no older aged request and whose bank is not blocked for
+a refresh (``ref_block``), and never loads the same register in two
+consecutive cycles. Writes to a bank under refresh wait for the block to end,
+so they cannot hold every register while the writes to other banks stall. In ECC
 mode the atoms that are not full are merge atoms. For each, an RMW read (a RD
 tagged with the staging register) is offered. A WR is offered only when its
 staging register is ready. Staging never waits for a write that cannot issue,
@@ -263,7 +293,9 @@ Command and data path
 
 The packer places at most one row and one column command per slot, using only
 the timing engine's answers. Refresh and power commands and init commands come
-first, then the schedulers. The slot after an ACT on the row bus stays empty.
+first, then the schedulers. On the row bus both scheduler ACTs go ahead of both
+scheduler PREs, so a PRE never takes a slot from an allowed ACT and the turn
+bound holds. The slot after an ACT on the row bus stays empty.
 When the commands of both pseudo-channels want the same slot, the turn of the
 bus decides. Each bus has a turn register, which passes to the other
 pseudo-channel only when that pseudo-channel had an allowed command (an ACT on

@@ -200,27 +200,43 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        waiting request (U) hits Y, U waits for a staging line, and the lines
        are freed only by sending data.
      - deadlock
-     - Open. Proposed: count a write in the PRE hit test only if it holds a
-       staging line, and never count a request blocked by the age cap.
-     - not yet
+     - Not reproduced. The hit test behind the PRE (``keep_part`` in
+       ``thb_sched_queue``) counts only eligible entries, and a write is
+       eligible only once it holds a staging line and the mode is write (or
+       its RMW reads are due), so U never holds row Y. A request blocked by the
+       age cap is not eligible either. The interface specification (section
+       Selection order) now states which requests count in the PRE rule.
+     - ``test_dr19_staged_writes_other_row`` (twelve staged writes to row X,
+       U to the open row Y arriving before the PRE)
    * - DR-20
      - An aged read O owns a bank open to row X while younger reads that hit X
        keep arriving. They are blocked by the owner, but the architecture
        offers the PRE only when no waiting request hits X, so O never gets its
        PRE.
      - deadlock
-     - Open. The interface specification counts only ready requests, which
-       would avoid it. The architecture text and the RTL must be checked
-       against that rule.
-     - not yet
+     - Not reproduced. A younger read in an owned bank is blocked, and a
+       blocked read is not eligible, so it does not count in the hit test
+       behind the PRE. A new entry counts as blocked from its first cycle
+       until it has been compared with the older entries. The architecture
+       text, which said "waiting request", now names the requests that count,
+       as the interface specification does.
+     - ``test_dr20_owner_under_hits`` (a hit stream to row 100 of a bank while
+       a read to row 300 ages, its first RD within L and the ownership checked)
    * - DR-21
      - A lone aged write W forces write mode while an aged read waits. The mode
        is held until W and a batch of 4 column commands have issued, but no
        other write or RMW read exists, so the batch never completes.
      - deadlock
-     - Open. Proposed: end the hold once the target has issued and no unblocked
-       request of the held mode can issue.
-     - not yet
+     - Not reproduced. The hold in ``thb_sched_mode`` also ends in the cycle
+       after no request of the held mode is free to issue (its chain
+       predecessor has issued and the age cap does not block it), so it ends
+       once W has issued its last WR, and the aged read takes read mode. The
+       interface specification (section Other resources) and the architecture
+       now state this end of the hold, and the assertion
+       ``hold_needs_free_request`` checks it.
+     - ``test_dr21_lone_aged_write`` (a lone write to a bank open to another
+       row ages while reads stream, then an aged read waits, its first RD
+       within L), and the assertion in every top-level test
    * - DR-22
      - A stored ROB line waits while a stream of younger single-beat reads of
        other IDs keeps the R register busy through the bypass, so the response-
@@ -261,14 +277,27 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        pseudo-channels offer an allowed ACT, lets one pseudo-channel fall two
        ACTs behind, against the bound of the pseudo-channel turns.
      - spec contradiction
-     - Open. Proposed: the turn holder's ACT goes ahead of a scheduler PRE in a
-       contested slot.
-     - not yet
+     - Not reproduced. The packer ranks both scheduler ACTs ahead of both
+       scheduler PREs in each slot, so a PRE takes a slot only when no offered
+       ACT is allowed there. A PRE in slot 0 forbids no scheduler ACT in
+       slot 1, because no rule relates a PRE to an ACT of another bank and the
+       scheduler offers its PRE to an open bank and its ACT to a closed one. The
+       rule is now stated in the interface specification (section
+       Pseudo-channel turns), and the assertion ``a_act_ahead_of_pre`` of the
+       packer checks it for slot 0.
+     - ``test_dr25_pre_in_act_slot`` (ACT-bound traffic of both
+       pseudo-channels under open paging, over 1,000 cycles with an allowed
+       ACT on both, difference at most 1), and the assertion in every
+       top-level test
    * - DR-26
      - The age cap exempted at most one write per staging register and counted
        two registers; the design has twelve.
      - spec contradiction
-     - The count in the interface specification now reads twelve. The write
-       term of L was worked through for twelve holders and held, but its
-       derivation is not restated.
-     - not yet
+     - The count in the interface specification reads twelve, and the section
+       Age cap now gives the derivation of the write term of L. Only the
+       first release of a staging register counts, because the aged write is
+       the first write loaded after it, so the number of holders does not
+       enter the bound. The derivation is an argument on the selection rules.
+       The formal harness of the scheduler has no device timing and does not
+       check it.
+     - no test checks the write term yet

@@ -41,7 +41,8 @@ Properties
      - a table of requests by ROB and WDB slot: each column command belongs to a
        live request, issues each atom once, keeps line order and the consecutive
        columns of a line, and each forward and staging load takes a write that owns
-       its slot
+       its slot. ``bank_queued`` names exactly the banks of the requests that have
+       not issued their last column command.
 
 The timing table monitor is one module, ``dv/sva/thb_timing_monitor.sv``. The
 formal harness reads its immediate assertions (``FORMAL`` defined) and the

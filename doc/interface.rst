@@ -439,8 +439,10 @@ each scheduler offers an ACT that the rules allow in at    the numbers of ACTs o
 least one slot of the cycle                                at most 1
 =========================================================  ===============================================
 
-Under the ACT condition exactly one ACT is placed in every cycle, and the
-pseudo-channels alternate.
+On the row bus an ACT that the rules allow in a slot goes ahead of a scheduler
+PRE in that slot, so a PRE never costs a pseudo-channel its ACT. Under the ACT
+condition exactly one ACT is placed in every cycle, and the pseudo-channels
+alternate.
 
 Refresh
 -------
@@ -723,9 +725,14 @@ P = 6 + ceil(max(tRCD, tRTW, WL + 2 + tWTR) / 2) cycles
 (13 cycles with the reference timing set). P covers the selection pipeline and
 the longest time a chosen column command waits in its candidate register for
 the timing rules. Writes are loaded into the staging registers oldest first,
-among the writes whose earlier requests to the line have all issued, and the
-writes that hold a staging register issue oldest first among those that are
-ready. The read and write modes decide between reads and writes.
+among the writes whose earlier requests to the line have all issued and whose
+bank is neither owned by an older aged request nor held for a refresh (from the
+start of a refresh sequence on the bank until its REF or REFSB has issued, see
+`Refresh`_). A write whose bank is held in this way is passed over, so writes
+to a bank under refresh never take every staging register while other banks
+could be written. The writes that hold a staging register issue oldest first
+among those that are ready. The read and write modes decide between reads and
+writes.
 
 Row commands serve the oldest requests. The ACT is offered for the oldest
 request whose bank is closed and whose bank rules (tRP, tRC and the refresh
@@ -733,8 +740,12 @@ times) allow an ACT within two cycles, and it opens that request's row. The
 offer is kept while only tRRD, tRREFD, tFAW or the row bus hold it back, so it
 issues in the first slot the rules allow. The PRE is offered for the oldest
 request whose bank is open to another row, when no ready request hits that row
-and no column command to the bank has been chosen. For two reads A older than
-B that need ACTs, if A's bank has allowed an ACT by its bank rules in every
+and no column command to the bank has been chosen. For this rule a read counts
+only in read mode, a write only in write mode and while it holds a staging
+register (or in either mode while its RMW reads are due), and a request whose
+bank is owned by an older aged request never counts. A write that waits for a
+staging register or a blocked request therefore never holds a row open. For
+two reads A older than B that need ACTs, if A's bank has allowed an ACT by its bank rules in every
 cycle from t - P - ceil(tFAW / 2) to t and B's ACT is carried in cycle t, then
 an ACT to A's bank was carried in an earlier cycle of that window, unless A's
 bank is owned by an older aged request.
@@ -797,6 +808,42 @@ then waits tRFCSB where an ACT to another bank waits tRREFD. A REFSB starts on
 a bank that holds a request only at urgency, when no bank still owed in the
 round is free.
 
+The write term is the wait of R for a staging register while younger writes
+hold all twelve, followed by the opening of its own row. From cycle a, R is
+the oldest request of its pseudo-channel, its line has no earlier request, and
+neither an aged request nor a refresh holds its bank, so it is the first write
+loaded once a register is released. Write mode is entered and held, because R
+is the oldest aged request. In write mode only the writes that hold a register
+take column commands, and PREs and ACTs for their rows, so the oldest holder H
+is served as the read bound serves an aged read. A younger holder goes ahead of
+H only while H cannot issue, and it then issues its own line and releases its
+register no later than H would. Only the first release counts, so the number
+of holders does not enter the bound:
+
+=====================================  ==========================================  ==================================
+step                                   ends with                                   cycles
+=====================================  ==========================================  ==================================
+H is served                            the first column command of H, an RMW read  the read bound
+                                       in ECC mode
+H completes                            the last write data of H sent, its          8 + ceil((RL + WL) / 2)
+                                       register released and loaded with R
+R opens its row                        the first column command of R, an RMW read  8 + ceil((2Y + tRP + tRCD + tFAW)
+                                       in ECC mode                                 / 2)
+=====================================  ==========================================  ==================================
+
+In ECC mode the WR of H waits RL for the data of its RMW read, and its last
+write data leaves WL after the WR. Release, reload, the WDB fetch and the
+encode of R take up to 8 cycles. R then owns its bank and is the oldest request
+that can issue, but the other eleven holders are exempt. Those that hit the
+open row keep it open while they issue. They were all loaded before cycle a, so
+their WRs, at most 22, take the column turns from cycle a on and are done
+within the read bound, which is at least 31 cycles. The row can be closed
+within Y of the last of them, and a row that one of them opened needs at most
+tRAS, also within Y. The PRE of R's bank, tRP, the ACT of R within one tFAW
+window and tRCD follow, and 8 cycles of selection pipeline and candidate
+registers bring the first column command of R to ``phy_req``. The two 8-cycle
+terms make the 16 of the write term.
+
 Other resources
 ~~~~~~~~~~~~~~~
 
@@ -815,7 +862,8 @@ locked register write while enabled                  ignored, PSLVERR
 interrupt event in the cycle of its W1C write        the bit stays set
 aged reads and aged writes both waiting              the mode follows the oldest aged request whose predecessor on
                                                      its line has issued, and is held until that request and at
-                                                     least 4 column commands have issued
+                                                     least 4 column commands have issued, or until no request of
+                                                     that mode can issue
 ===================================================  ================================================================
 
 The order between the two pseudo-channels, between different lines, between
