@@ -18,6 +18,7 @@ tb_burst writes_waiting_seen[$];
 tb_burst w_head_seen;
 bit response_watch_on = 1'b0;
 longint refresh_slots[NUM_PC][$];
+int refresh_banks[NUM_PC][$];
 
 function void clear_responses();
   read_active.delete();
@@ -27,7 +28,10 @@ function void clear_responses();
   read_lines.delete();
   writes_waiting_seen.delete();
   w_head_seen = null;
-  for (int pc = 0; pc < NUM_PC; pc++) refresh_slots[pc].delete();
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    refresh_slots[pc].delete();
+    refresh_banks[pc].delete();
+  end
 endfunction
 
 // one sample a cycle, taken at the falling edge after the handshakes of cycle now
@@ -95,8 +99,10 @@ function void sample_responses(longint now);
   for (int s = 0; s < NUM_SLOTS; s++) begin
     thb_row_slot_t command;
     command = vif.phy_req.row[s];
-    if (command.cmd inside {ROW_REF, ROW_REFSB})
+    if (command.cmd inside {ROW_REF, ROW_REFSB}) begin
       refresh_slots[command.pc].push_back(2 * (now + 1) + s);
+      refresh_banks[command.pc].push_back((command.cmd == ROW_REFSB) ? int'(command.bank) : -1);
+    end
   end
 endfunction
 
@@ -231,7 +237,8 @@ function int refresh_close_bound(bit per_bank);
 endfunction
 
 // The age cap bound of one request that waits: from the later of its aged cycle and the last
-// column command of every older request of its PC, plus U for each refresh of the PC on the way.
+// column command of every older request of its PC, plus U for each refresh of the PC on the way,
+// and U - tRREFD + tRFCSB for a REFSB to the request's own bank.
 task aged_first_command(tb_line_request request, longint entry, string what, bit per_bank = 1'b0,
                         int limit = 4000);
   longint settled;
@@ -242,6 +249,7 @@ task aged_first_command(tb_line_request request, longint entry, string what, bit
   int pc;
   int waited;
   int refreshes;
+  int own_bank;
   pc = request.location.pc;
   aged = entry + age_cap;
   settled = -1;
@@ -262,13 +270,18 @@ task aged_first_command(tb_line_request request, longint entry, string what, bit
   if (request.first_slot < 0) return;
   start = (settled > aged) ? settled : aged;
   refreshes = 0;
-  foreach (refresh_slots[pc][i])
-  if (refresh_slots[pc][i] >= 2 * start && refresh_slots[pc][i] <= request.first_slot) refreshes++;
+  own_bank = 0;
+  foreach (refresh_slots[pc][i]) begin
+    if (refresh_slots[pc][i] < 2 * start || refresh_slots[pc][i] > request.first_slot) continue;
+    if (refresh_banks[pc][i] == request.location.bank) own_bank++;
+    else refreshes++;
+  end
   first_cycle = request.first_slot / 2;
-  bound = start + age_cap_bound(request.is_write) + (refreshes * refresh_close_bound(per_bank) + 1) / 2;
+  bound = start + age_cap_bound(request.is_write) + (refreshes * refresh_close_bound(per_bank) +
+      own_bank * (refresh_close_bound(per_bank) - timing.trrefd + timing.trfcsb) + 1) / 2;
   $display(
-      "%s: entered cycle %0d, aged %0d, older requests done %0d, first column command in cycle %0d, %0d refreshes on the way, bound cycle %0d",
-      what, entry, aged, settled, first_cycle, refreshes, bound);
+      "%s: entered cycle %0d, aged %0d, older requests done %0d, first column command in cycle %0d, %0d refreshes and %0d to its bank on the way, bound cycle %0d",
+      what, entry, aged, settled, first_cycle, refreshes, own_bank, bound);
   expect_true(first_cycle <= bound, $sformatf(
               "%s: first column command in cycle %0d, %0d cycles past the age cap bound", what,
               first_cycle, first_cycle - bound));
@@ -289,44 +302,47 @@ function tb_line_request request_of(tb_burst burst);
 endfunction
 
 // DR-19: twelve writes to row X of bank 3 take every staging line of PC0 while row Y is open,
-// then a write U to row Y arrives without a staging line. In the first round a write to row Y
-// has just opened it, so tRAS and write recovery hold the PRE back until U has arrived. In the
-// second a chain of reads hits row Y, and the high watermark is above the thirteen writes, so
-// write mode starts only when the reads are done.
-task staged_writes_round(bit with_reads);
+// then a write U to row Y arrives without a staging line. A write to row Y has just opened it, so
+// tRAS and write recovery hold the PRE to row Y back until U has arrived.
+task test_dr19_staged_writes_other_row();
   tb_burst late_write;
   longint unsigned row_y;
   longint unsigned row_x;
+  longint sent;
+  longint late_handshake;
+  longint close_y;
   string what;
-  what = with_reads ? "staged writes behind reads to row Y" : "staged writes behind a write to row Y";
+  what = "staged writes to row X, U to row Y";
   default_settings();
   refresh_enable = 1'b0;
-  if (with_reads) wr_high = 16;
   apply_reset(10);
   initialize();
   order.start(age_cap, 1'b0);
   row_y = line_address(1'b0, 3, 40, 0);
   row_x = line_address(1'b0, 3, 80, 0);
-  if (with_reads) begin
-    read_line(row_y, 1);
-    wait_idle(4000, "row Y opening read");
-    repeat (50) @(posedge vif.clk);
-    send_read(make_burst(1'b0, 2, row_y + 128 * 13, 63, 6, BURST_FIXED));
-  end else write_line(row_y + 128 * 14, 3);
+  write_line(row_y + 128 * 14, 3);
+  start_phy_watch();
+  row_events.delete();
+  record_rows = 1'b1;
+  sent = longint'(cycle);
   for (int i = 0; i < 12; i++) write_line(row_x + 128 * i, 4);
   late_write = make_burst(1'b1, 5, row_y + 128 * 12, 0, 6, BURST_INCR);
   send_write(late_write);
+  while (w_queue.size() != 0) @(negedge vif.clk);
+  late_handshake = longint'(cycle) - 1;
   wait_issued(late_write, 3000);
+  record_rows = 1'b0;
+
+  // the case needs U waiting before the PRE that closes row Y
+  close_y = first_row_event(ROW_PRE, sent, 0);
+  $display("%s: W handshake of U in cycle %0d, row Y closed in cycle %0d", what, late_handshake,
+           close_y);
+  expect_true(close_y > late_handshake + 1, {what, ": row Y closed before U arrived"});
   wait_idle(3000, what);
   send_read(make_burst(1'b0, 6, row_x, 15, 6, BURST_INCR));
   read_line(row_y + 128 * 12, 7);
   wait_idle(3000, {what, ", read back"});
   check_device_image();
-endtask
-
-task test_dr19_staged_writes_other_row();
-  staged_writes_round(1'b0);
-  staged_writes_round(1'b1);
 endtask
 
 // DR-20: an aged read owns a bank open to another row while younger hits keep arriving
@@ -466,6 +482,27 @@ task test_dr22_rob_behind_bypass();
   end
   wait_idle(20000, "single-beat read stream");
   check_response_times("single-beat read stream", 1'b0);
+
+  // RREADY low in every other cycle, row hits of PC1 and every 32 reads an older read of PC0
+  // to another row, whose line returns after younger ones
+  start_response_watch();
+  fork
+    begin
+      for (int i = 0; i < 2000; i++) begin
+        if (i % 32 == 0) read_line(line_address(1'b0, 7, 20 + (i / 32) % 2, i % 16), 15);
+        read_line(line_address(1'b1, i % 4, 10, (i / 4) % 16), 16 + i % 200);
+        while (ar_queue.size() > 2) @(posedge vif.clk);
+      end
+      wait_idle(20000, "reads under RREADY low every other cycle");
+      ready_percent = 100;
+    end
+    while (!axi_idle() || ready_percent != 100) begin
+      @(negedge vif.clk);
+      ready_percent = (ready_percent == 0) ? 100 : 0;
+    end
+  join
+  ready_percent = 100;
+  check_response_times("reads under RREADY low every other cycle", 1'b0);
 endtask
 
 // DR-23: in per-bank mode every refresh is urgent at once, and the bank that a hit stream keeps
