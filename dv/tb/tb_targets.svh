@@ -280,6 +280,7 @@ task run_test(string name);
     "test_dr23_refsb_own_bank": test_dr23_refsb_own_bank();
     "test_dr24_pull_in_at_hit": test_dr24_pull_in_at_hit();
     "test_dr25_pre_in_act_slot": test_dr25_pre_in_act_slot();
+    "test_dr26_staging_holders": test_dr26_staging_holders();
     "test_review_stress": test_review_stress();
     "test_sre_wait_requests": test_sre_wait_requests();
     default: begin

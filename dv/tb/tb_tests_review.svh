@@ -152,7 +152,9 @@ function int read_line_delay();
   return delay;
 endfunction
 
-// last R beat within 6 + D + 4n of the AR handshake, B within 6 + 4n of the last W handshake
+// Last R beat within 13 + D + 4n of the AR handshake, B within 6 + 4n of the last W handshake.
+// The read constant is the one of the specification in which the ROB returns ready lines oldest
+// first.
 task check_response_times(string what, bit check_writes = 1'b1);
   int delay;
   int late_reads;
@@ -173,7 +175,7 @@ task check_response_times(string what, bit check_writes = 1'b1);
     longint taken;
     longint bound;
     taken = read_finished[i].finish - read_finished[i].start;
-    bound = 6 + delay + 4 * read_finished[i].beats;
+    bound = 13 + delay + 4 * read_finished[i].beats;
     if (taken > longest_read) longest_read = taken;
     if (taken - bound > worst_read) begin
       worst_read = taken - bound;
@@ -1055,4 +1057,96 @@ task test_sre_wait_requests();
            sre_points_in_wait[0], sre_points_in_wait[1], sre_points_in_wait[2]);
   expect_true(sre_points_in_wait[0] >= 4 && sre_points_in_wait[1] >= 4 && sre_points_in_wait[2] >= 2,
               "too few requests fell in the SRE's wait");
+endtask
+
+// DR-26: twelve younger writes hold every staging register of PC0 while an aged write R waits
+// behind a read of its line. The read waits for the age cap under a hit stream to another row of
+// the bank, the writes are staged in read mode and need rows of the same bank, and R becomes
+// free to issue only once they hold every register. R's first column command is checked against
+// the write bound L.
+task staging_holders_round(bit ecc);
+  tb_burst read_burst;
+  tb_burst aged_burst;
+  tb_burst holders[$];
+  tb_line_request aged;
+  tb_line_request blocker;
+  longint unsigned line;
+  longint aged_handshake;
+  longint last_holder;
+  bit stream_done;
+  string what;
+  what = ecc ? "aged partial write behind twelve partial holders" :
+      "aged full write behind twelve full holders";
+  default_settings();
+  refresh_enable = 1'b0;
+  ecc_mode = ecc;
+  model.unwritten_known = !ecc;
+  age_cap = 32;
+  wr_high = 32;
+  wdb_high = 32;
+  apply_reset(10);
+  initialize();
+  line = line_address(1'b0, 5, 30, 2);
+  if (ecc) begin
+    write_line(line, 1);
+    for (int i = 0; i < 12; i++) write_line(line_address(1'b0, 5, 31 + i, 3), 1);
+    wait_idle(10000, "prefill");
+    settle_writes();
+  end
+  order.start(age_cap, 1'b0, 1'b0);
+  stream_done = 1'b0;
+  fork
+    begin
+      int n;
+      n = 0;
+      while (!stream_done) begin
+        send_read(make_burst(1'b0, (n % 4 == 3) ? 3 : 0, line_address(1'b0, 5, 50, $urandom_range(
+                             0, 15)) + 32 * $urandom_range(0, 1), 0, 5, BURST_INCR));
+        n++;
+        while (ar_queue.size() > 1) @(posedge vif.clk);
+      end
+    end
+    begin
+      repeat (100) @(posedge vif.clk);
+      read_burst = make_burst(1'b0, 1, line, 0, 6, BURST_INCR);
+      send_read(read_burst);
+      wait_accepted(read_burst);
+      blocker = request_of(read_burst);
+      if (ecc) aged_burst = make_burst(1'b1, 2, line + 8, 0, 3, BURST_INCR);
+      else aged_burst = make_burst(1'b1, 2, line, 0, 6, BURST_INCR);
+      send_write(aged_burst);
+      while (w_queue.size() != 0) @(negedge vif.clk);
+      aged_handshake = longint'(cycle) - 1;
+      aged = request_of(aged_burst);
+      for (int i = 0; i < 12; i++) begin
+        if (ecc) holders.push_back(make_burst(1'b1, 4, line_address(1'b0, 5, 31 + i, 3) + 16, 0, 3,
+                                              BURST_INCR));
+        else holders.push_back(make_burst(1'b1, 4, line_address(1'b0, 5, 31 + i, 3), 0, 6,
+                                          BURST_INCR));
+        send_write(holders[i]);
+      end
+      while (w_queue.size() != 0) @(negedge vif.clk);
+      last_holder = longint'(cycle) - 1;
+      expect_true(aged != null && blocker != null, {what, ": no line request"});
+      if (aged != null) aged_first_command(aged, aged_handshake + 1, what);
+      repeat (100) @(posedge vif.clk);
+      stream_done = 1'b1;
+    end
+  join
+  wait_idle(10000, what);
+
+  // the holders were all in before the read ahead of R issued
+  $display("%s: last holder W handshake in cycle %0d, read of R's line in cycle %0d", what,
+           last_holder, blocker == null ? -1 : blocker.first_slot / 2);
+  expect_true(blocker != null && blocker.first_slot / 2 > last_holder + 4, {
+              what, ": the read ahead of R issued before the holders were staged"});
+  read_line(line, 5);
+  for (int i = 0; i < 12; i++) read_line(line_address(1'b0, 5, 31 + i, 3), 6);
+  wait_idle(10000, {what, ", read back"});
+  check_device_image();
+endtask
+
+task test_dr26_staging_holders();
+  staging_holders_round(1'b0);
+  staging_holders_round(1'b1);
 endtask
