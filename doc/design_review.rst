@@ -300,4 +300,7 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        enter the bound. The derivation is an argument on the selection rules.
        The formal harness of the scheduler has no device timing and does not
        check it.
-     - no test checks the write term yet
+     - ``test_dr26_staging_holders`` (an aged write behind a read of its line
+       while twelve younger writes to other rows of its bank hold every
+       staging register, full writes and partial writes in ECC mode, first
+       column command within L)
