@@ -71,10 +71,12 @@ task                     unit and harness                                  mode 
 ``fe_bound``             ``thb_axi_fe`` with 8-entry buffers, one read     bounded      28
                          and one write burst, the master and the back
                          end fair, lines within D = 3 cycles
+``fe_bound_order``       as ``fe_bound``, with two single-beat reads and   bounded      30
+                         one write
 =======================  ================================================  ===========  =====
 
-Depths count cycles from the reset cycle. ``timing_deep`` and
-``timing_prove`` are not default tasks (see `Limitations`_). Every task has a
+Depths count cycles from the reset cycle. ``timing_deep``, ``timing_prove``
+and ``fe_bound_order`` are not default tasks (see `Limitations`_). Every task has a
 time limit of 600 s. The bounded front end tasks run in the ``abc bmc3``
 engine, which reaches these depths several times faster than the SMT engine.
 
@@ -179,6 +181,9 @@ offered and returns each line within 3 cycles of taking it. Its depth of 28
 cycles holds the limit of a two-beat read whose AR handshake is in cycle 3,
 the earliest one (24 cycles), and that of a two-beat write. With a limit cut
 to 1 + 3 + 4n cycles on a copy of the harness, the task fails at step 12.
+``fe_bound_order`` holds two single-beat reads, so that the line of the
+younger one can return first, and its depth of 30 cycles holds the limit of
+the second read when the AR handshakes are in cycles 3 and 4.
 
 Simulation
 ----------
@@ -239,13 +244,16 @@ task               result    time    reached
 ``sched_cover``    PASS      243 s   every case
 ``timing_bmc``     PASS      482 s   depth 7
 ``timing_cover``   PASS      523 s   every case
-``fe_bmc``         PASS      197 s   depth 12
-``fe_bound``       PASS      213 s   depth 28
-``fe_cover``       PASS      132 s   every case, the last at step 11
+``fe_bmc``         PASS      124 s   depth 12
+``fe_bound``       PASS      138 s   depth 28
+``fe_cover``       PASS      92 s    every case, the last at step 11
 =================  ========  ======  ==============================================
 
-The three front end rows come from a later run of those tasks alone, all three
-at once, on the same machine under a load average of 40 to 80.
+The front end rows come from a later run of the front end tasks alone, four
+at once with ``fe_bound_order``, on the same machine under a load average of
+15 to 30. ``fe_bound_order`` passed in 376 s. In an earlier run of the three
+default front end tasks under a load average of 40 to 80 they took 197 s,
+213 s and 132 s.
 
 In an earlier run under a heavier load, ``timing_deep`` (then the default
 timing task) reached step 7 of 10 within its 600 s.
@@ -283,11 +291,14 @@ run, each of one or two beats, with 4-entry front end buffers, and it follows
 them for 12 cycles.
 
 The response-time task ``fe_bound`` checks one read and one write burst of up
-to two beats, with 8-entry buffers, whose limits fall within its 28 cycles. It
-never has a younger read burst queued ahead of an older one, so the 7 cycles
-that the read limit allows for younger beats are not exercised by the proof.
-A burst accepted late in a run, whose limit falls past the depth, is not
-checked. In simulation ``a_nothing_lost`` detects a response that never comes,
+to two beats, with 8-entry buffers, whose limits fall within its 28 cycles. A
+burst accepted late in a run, whose limit falls past the depth, is not
+checked. Only ``fe_bound_order``, which is not run in CI, has a younger read
+whose line can go ahead of an older one, and then one younger beat, not the
+three that the 7 further cycles of the read limit allow for. On a copy of the
+harness it also passed with the limit 6 + 3 + 4n, so at formal size the proofs
+do not show that those 7 cycles are needed. They rest on the argument given
+under Responses in the interface specification. In simulation ``a_nothing_lost`` detects a response that never comes,
 with a fixed limit, and the ROB assertions ``send_oldest_ready`` and
 ``bypass_oldest_ready`` check the oldest-first order on which the read limit
 rests.

@@ -32,6 +32,12 @@ module thb_axi_fe_formal
     output logic         [              7:0]                    covers
 );
 
+`ifdef FE_SINGLE_BEAT_READS
+  localparam bit SingleBeatReads = 1'b1;
+`else
+  localparam bit SingleBeatReads = 1'b0;
+`endif
+
   localparam thb_cfg_t CFG = '{
       NUM_BANKS: 4,
       QUEUE_DEPTH: 8,
@@ -357,7 +363,9 @@ module thb_axi_fe_formal
       if (held_aw) assumes[1] = axi_req.aw_valid && axi_req.aw == held_aw_payload;
       if (held_w) assumes[2] = axi_req.w_valid && axi_req.w == held_w_payload;
       if (axi_req.ar_valid)
-        assumes[3] = ar_count < READ_WIDTH'(MAX_READS) && legal_burst(axi_req.ar);
+        assumes[3] = ar_count < READ_WIDTH'(MAX_READS) && legal_burst(
+          axi_req.ar
+        ) && !(SingleBeatReads && axi_req.ar.len[0]);
       if (axi_req.aw_valid) begin
         assumes[4] = aw_count < WRITE_WIDTH'(MAX_WRITES) && legal_burst(axi_req.aw) &&
             axi_req.aw.size == 3'd6 && axi_req.aw.addr[LINE_OFFSET_WIDTH-1:0] == '0;
