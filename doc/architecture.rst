@@ -340,8 +340,12 @@ pull_in_gives_way              no PRE, PREA, REF or REFSB of a pull-in issues on
 Register file and init sequencer
 --------------------------------
 
-The register file decodes APB without wait states and drives the run-time
-configuration struct ``thb_rcfg_t``. The init sequencer offers its PREA and MRS
+The register file decodes the APB address in the setup phase, reads the
+register in the first access cycle and answers in the second, with ``PREADY``,
+``PRDATA`` and ``PSLVERR`` taken from flops. No input port therefore reaches an
+output port through logic alone, and the wait state costs one cycle per
+transfer. The register file drives the run-time configuration struct
+``thb_rcfg_t``. The init sequencer offers its PREA and MRS
 commands as ordinary candidates and waits for each to issue, so the timing
 engine enforces their spacing.
 

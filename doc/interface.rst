@@ -825,10 +825,13 @@ Access
 ~~~~~~
 
 The register file is an APB slave on ``clk`` with a 12-bit address and 32-bit
-data. Every register is 32 bits wide and 4-byte aligned. ``PREADY`` is asserted
-in the first access phase, so every transfer completes without wait states.
-``PSTRB`` and ``PPROT`` are ignored, and a write always writes the whole
-register. A write takes effect at the clock edge that ends its access phase.
+data. Every register is 32 bits wide and 4-byte aligned. Every transfer has
+exactly one wait state. ``PREADY`` is low in the first cycle of the access phase
+and high in the second, and ``PRDATA`` and ``PSLVERR`` are driven from flops and
+are valid in that second cycle. Outside it all three are low. A read returns the
+register value of the first access cycle. ``PSTRB`` and ``PPROT`` are ignored,
+and a write always writes the whole register. A write takes effect at the clock
+edge that ends its access phase.
 
 The following rules apply to every register:
 

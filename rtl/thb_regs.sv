@@ -110,11 +110,15 @@ module thb_regs
   // register state
   logic                                                 ready_ok;
   logic                                                 access;
+  logic                                                 access_wait;
+  logic                                                 complete;
   logic                                                 setup;
   logic        [       WORD_WIDTH-1:0]                  word_q;
   logic                                                 mapped_q;
   logic                                                 locked_q;
-  logic        [   APB_DATA_WIDTH-1:0]                  rdata_q;
+  logic                                                 pready_q;
+  logic                                                 pslverr_q;
+  logic        [   APB_DATA_WIDTH-1:0]                  prdata_q;
   logic        [   APB_DATA_WIDTH-1:0]                  read_value;
   logic                                                 mapped;
   logic                                                 locked;
@@ -192,7 +196,7 @@ module thb_regs
   // read data
   always_comb begin
     read_value = '0;
-    case (apb_req.paddr[APB_ADDR_WIDTH-1:2])
+    case (word_q)
       W_ID: read_value = ID_VALUE;
       W_CONFIG: begin
         read_value[5:0]   = 6'(CFG.NUM_BANKS);
@@ -273,7 +277,7 @@ module thb_regs
       W_INIT_DELAY: read_value[23:0] = power_up;
       W_MR_EN: read_value[15:0] = mr_enable;
       W_MR_VAL0, W_MR_VAL1, W_MR_VAL2, W_MR_VAL3: begin
-        read_value = mr_value[4*apb_req.paddr[3:2]+:4];
+        read_value = mr_value[4*word_q[1:0]+:4];
       end
       W_CE_COUNT: read_value[15:0] = err_log.ce_count;
       W_CE_ADDR: read_value[27:0] = err_log.ce_addr;
@@ -296,33 +300,47 @@ module thb_regs
       end
       default: read_value = '0;
     endcase
-    if (apb_req.paddr[1:0] != 2'b00) begin
+    if (!mapped_q) begin
       read_value = '0;
     end
   end
 
-  // Decode and read data are registered in the setup phase, so the access phase only muxes
-  // flops onto the bus.
+  // decode in the setup phase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_q   <= '0;
       mapped_q <= 1'b0;
       locked_q <= 1'b0;
-      rdata_q  <= '0;
     end else if (setup) begin
       word_q   <= apb_req.paddr[APB_ADDR_WIDTH-1:2];
       mapped_q <= mapped || locked;
       locked_q <= locked;
-      rdata_q  <= read_value;
     end
   end
 
-  assign apb_rsp.pready = access;
-  assign apb_rsp.pslverr = access && !mapped_q || locked_write;
-  assign apb_rsp.prdata = (access && !apb_req.pwrite) ? rdata_q : '0;
+  assign access_wait = access && !pready_q;
+  assign complete = access && pready_q;
 
-  assign write = access && apb_req.pwrite && mapped_q && !(locked_q && ctrl_enable);
-  assign locked_write = access && apb_req.pwrite && locked_q && ctrl_enable;
+  // The response comes from flops after one wait state, so no input port reaches an output
+  // port without a register in between.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else begin
+      pready_q  <= access_wait;
+      pslverr_q <= access_wait && (!mapped_q || apb_req.pwrite && locked_q && ctrl_enable);
+      prdata_q  <= (access_wait && !apb_req.pwrite) ? read_value : '0;
+    end
+  end
+
+  assign apb_rsp.pready = pready_q;
+  assign apb_rsp.pslverr = pslverr_q;
+  assign apb_rsp.prdata = prdata_q;
+
+  assign write = complete && apb_req.pwrite && !pslverr_q;
+  assign locked_write = complete && apb_req.pwrite && locked_q && ctrl_enable;
   assign wdata = apb_req.pwdata;
   assign init_start = write && word_q == W_CTRL && wdata[1] && wdata[0] && !init_started;
 
@@ -521,6 +539,19 @@ module thb_regs
 
   no_ready_after_reset :
   assert property (@(posedge clk) $rose(rst_n) |-> !apb_rsp.pready);
+
+  access_held_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) access_wait |=> complete);
+
+  request_stable_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) access_wait |=> $stable(apb_req));
+
+  ready_for_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.pready |=> !apb_rsp.pready);
+
+  response_only_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !apb_rsp.pready |-> !apb_rsp.pslverr && apb_rsp.prdata == '0);
 
   locked_write_ignored :
   assert property (@(posedge clk) disable iff (!rst_n) locked_write |=> $stable({timing, map}));
