@@ -98,7 +98,8 @@ pnr:
 	$(SYNTH_RUN) $(PNR_BUILD)/synth $(RTL_F) syn/thb_syn_top.sv syn/thb.sdc $(JOBS) $(PNR_BUILD)/synth/stages \
 	  $(PNR_PARAMS) > $(PNR_BUILD)/synth/synth.log 2>&1 || { tail -20 $(PNR_BUILD)/synth/synth.log; exit 1; }
 	@cat $(PNR_BUILD)/synth/summary.txt
-	grep -v -e rtl/thb.f -e rtl/models.f dv/tb.f > $(PNR_BUILD)/gate/tb.f
+	@# the bench without the bound assertions, whose RTL signals the netlist lacks
+	grep -v -e rtl/thb.f -e rtl/models.f -e dv/sva/ dv/tb.f > $(PNR_BUILD)/gate/tb.f
 	$(SIM_RUN) $(SIM_GATE_OPTS) rtl/thb_pkg.sv rtl/thb_ecc_pkg.sv $(GATE_MODELS) $(PNR_BUILD)/synth/thb_syn_top.v \
 	  syn/pnr/thb_top_netlist.sv -f $(PNR_BUILD)/gate/tb.f $(SIM_TOP_OPT) tb $(SIM_SEED_OPT) 1 $(addprefix -G,$(PNR_PARAMS)) \
 	  +TEST=test_smoke_rw > $(PNR_BUILD)/gate/smoke.log 2>&1 && grep -H "TEST PASSED" $(PNR_BUILD)/gate/smoke.log \

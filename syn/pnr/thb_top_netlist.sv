@@ -22,6 +22,18 @@ module thb_top
     output logic     irq
 );
 
+  // The netlist has no unit interface. The bench's offer monitor reads these nets, and sees no
+  // offers in gate-level runs.
+  thb_row_cand_t [NUM_ROW_CAND-1:0]                row_cand;
+  thb_col_cand_t [NUM_COL_CAND-1:0]                col_cand;
+  logic          [NUM_ROW_CAND-1:0][NUM_SLOTS-1:0] row_ok;
+  logic          [NUM_COL_CAND-1:0][NUM_SLOTS-1:0] col_ok;
+
+  assign row_cand = '0;
+  assign col_cand = '0;
+  assign row_ok   = '0;
+  assign col_ok   = '0;
+
   thb_syn_top u_netlist (
       .clk     (clk),
       .rst_n   (rst_n),
