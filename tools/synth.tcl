@@ -82,6 +82,9 @@ report_cell_usage -flat > $out_dir/cell_usage.txt
 report_memories > $out_dir/memories.txt
 report_check_types > $out_dir/design_rules.txt
 report_checks -path_count 200 -slack_max 0 -format end > $out_dir/failing_endpoints.txt
+report_checks -path_count 5 -format end > $out_dir/worst_paths.txt
+report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count 1000 -format end \
+  > $out_dir/port_paths.txt
 
 proc read_lines {path} {
   set channel [open $path]
@@ -243,6 +246,20 @@ foreach name [lsort -unique $macros] {
   lappend macro_counts "[llength [lsearch -all $macros $name]] x $name"
 }
 puts $channel "macros                          [join $macro_counts {, }]"
+set port_paths 0
+foreach line [read_lines $out_dir/port_paths.txt] {
+  if {[string match "Endpoint *" $line]} {
+    incr port_paths
+  }
+}
+puts $channel "input to output paths           $port_paths"
+puts $channel ""
+puts $channel "five worst paths, startpoint -> endpoint and slack (ps)"
+foreach line [read_lines $out_dir/worst_paths.txt] {
+  if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> end slack start]} {
+    puts $channel [format "  %s -> %s  %.0f" $start $end $slack]
+  }
+}
 puts $channel ""
 puts $channel "The layout estimate counts wires, the clock tree and the buffers that layout adds. The other"
 puts $channel "slacks are static timing of this netlist with an ideal clock and no buffering, by endpoint unit."
