@@ -149,14 +149,19 @@ module thb_cmd_path
   logic           [FETCH_IDX_WIDTH-1:0]                                       fill_source;
   logic           [  WDB_IDX_WIDTH-1:0]                                       take_slot;
 
-  // first requesting source at or after the pointer, with a found bit on top
+  // First requesting source at or after the pointer, with a found bit on top. Two fixed-priority
+  // picks, one of the sources at or above the pointer, avoid rotating the requests, whose shifter
+  // lay on the critical path from the release pointer to the scheduler's write queue.
   function automatic logic [FETCH_IDX_WIDTH:0] round_robin(
       input logic [FETCH_SOURCES-1:0] flat, input logic [FETCH_IDX_WIDTH-1:0] pointer);
+    logic [FETCH_SOURCES-1:0] upper;
+    upper = flat & ({FETCH_SOURCES{1'b1}} << pointer);
     round_robin = {1'b0, pointer};
-    for (int offset = FETCH_SOURCES - 1; offset >= 0; offset--) begin
-      logic [FETCH_IDX_WIDTH-1:0] source;
-      source = pointer + FETCH_IDX_WIDTH'(offset);
-      if (flat[source]) round_robin = {1'b1, source};
+    for (int source = FETCH_SOURCES - 1; source >= 0; source--) begin
+      if (flat[source]) round_robin = {1'b1, FETCH_IDX_WIDTH'(source)};
+    end
+    for (int source = FETCH_SOURCES - 1; source >= 0; source--) begin
+      if (upper[source]) round_robin = {1'b1, FETCH_IDX_WIDTH'(source)};
     end
   endfunction
 
