@@ -31,5 +31,5 @@ export TNS_END_PERCENT = 100
 # figures for the report check
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/pnr/figures.tcl
 
-# the SDC times rst_n once layout has built its tree
-export TIME_RESET = 1
+# the SDC's layout timing: port delays from a register's clock pin, rst_n timed
+export SDC_LAYOUT = 1
