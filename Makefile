@@ -89,6 +89,7 @@ PNR_BUILD := $(abspath $(BUILD)/pnr)
 PNR_FLOW_DIR := $(PNR_BUILD)/flow
 PNR_REPORTS := $(PNR_FLOW_DIR)/reports/asap7/thb/base
 PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/thb/base
+PNR_LOGS := $(PNR_FLOW_DIR)/logs/asap7/thb/base
 GATE_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v rtl/models/*.sv
 
@@ -106,7 +107,7 @@ pnr:
 	  || { tail -20 $(PNR_BUILD)/gate/smoke.log; echo "gate-level test_smoke_rw" >> $(PNR_BUILD)/failed; }
 	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_FLOW_DIR) NUM_CORES=$(JOBS) \
 	  PNR_NETLIST=$(PNR_BUILD)/synth/thb_syn_top.v > $(PNR_BUILD)/flow.log 2>&1 || { tail -30 $(PNR_BUILD)/flow.log; exit 1; }
-	python3 syn/pnr/check_reports.py $(PNR_REPORTS) || echo "layout reports" >> $(PNR_BUILD)/failed
+	python3 syn/pnr/check_reports.py $(PNR_REPORTS) $(PNR_LOGS) || echo "layout reports" >> $(PNR_BUILD)/failed
 	$(EQUIV_RUN) $(PNR_BUILD)/equiv $(PNR_RESULTS)/6_final.v $(PNR_BUILD)/synth/stages $(RTL_F) syn/thb_syn_top.sv \
 	  $(PNR_PARAMS) || echo "equivalence of the routed netlist" >> $(PNR_BUILD)/failed
 	@# the reset check must fail on a copy whose asynchronous resets are cut

@@ -24,6 +24,7 @@ FIGURES += [
 ]
 
 NUMBER = re.compile(r"-?\d+(\.\d+)?$")
+HOLD_BUFFERS = re.compile(r"\bRSZ-0032\] Inserted (\d+) hold buffers")
 
 
 def read_figures(path, faults):
@@ -54,11 +55,27 @@ def count_drc(path, faults):
     return count
 
 
+def count_hold_buffers(logs, faults):
+    # the resizer reports each hold repair with its count, in the log of its step
+    if not (logs / "4_1_cts.log").is_file():
+        faults.append(f"missing log {logs / '4_1_cts.log'}")
+        return None, []
+    total = 0
+    steps = []
+    for path in sorted(logs.glob("[0-9]_*.log")):
+        count = sum(int(match.group(1)) for match in HOLD_BUFFERS.finditer(path.read_text()))
+        if count:
+            steps.append(f"{path.stem} {count}")
+        total += count
+    return total, steps
+
+
 def main():
-    if len(sys.argv) != 2:
-        print("usage: check_reports.py REPORTS_DIR", file=sys.stderr)
+    if len(sys.argv) != 3:
+        print("usage: check_reports.py REPORTS_DIR LOGS_DIR", file=sys.stderr)
         return 2
     reports = Path(sys.argv[1])
+    logs = Path(sys.argv[2])
     faults = []
 
     values = read_figures(reports / "6_figures.rpt", faults)
@@ -77,6 +94,12 @@ def main():
             faults.append(f"{label}: {shown}")
             verdict = "  FAIL"
         print(f"{label:34s} {shown}{verdict}")
+
+    hold_buffers, steps = count_hold_buffers(logs, faults)
+    if hold_buffers is None:
+        print(f"{'hold buffers inserted':34s} missing")
+    else:
+        print(f"{'hold buffers inserted':34s} {hold_buffers}" + (f" ({', '.join(steps)})" if steps else ""))
 
     for fault in faults:
         print(f"error: {fault}")
