@@ -18,7 +18,6 @@ PNR_EXE       = /usr/local/bin/laypnr
 SIM_FAIL_PATTERN = ^(ERROR|FATAL):
 
 # layout: the stock flow scripts run the router on the netlist of synthesis
-PNR_FLOW      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE) \
-                PRE_CTS_TCL=$(abspath tools/pnr_cts.tcl)
+PNR_FLOW      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE)
 EQUIV_RUN     = bash tools/equiv.sh
 SIM_GATE_OPTS = -nospecify
