@@ -38,11 +38,28 @@ module thb_cmd_capture
   end
 
   // tag FIFO in issue order
-  thb_dec_tag_t                       tags      [TAG_DEPTH];
+  thb_dec_tag_t                       tags       [TAG_DEPTH];
   logic         [  TAG_IDX_WIDTH-1:0] write_ptr;
   logic         [  TAG_IDX_WIDTH-1:0] read_ptr;
   logic         [TAG_COUNT_WIDTH-1:0] tag_count;
   logic                               pop;
+  logic         [TAG_COUNT_WIDTH-1:0] count_up;
+  logic         [TAG_COUNT_WIDTH-1:0] count_down;
+  logic         [TAG_COUNT_WIDTH-1:0] count_next;
+
+  // Both neighbours of the count are formed from registers, so the push, which comes late from
+  // the issue, only selects among them.
+  assign count_up   = tag_count + 1'b1;
+  assign count_down = tag_count - 1'b1;
+
+  always_comb begin
+    count_next = tag_count;
+    if (push && !pop) begin
+      count_next = count_up;
+    end else if (pop && !push) begin
+      count_next = count_down;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,8 +74,8 @@ module thb_cmd_capture
       if (pop) begin
         read_ptr <= read_ptr + 1'b1;
       end
-      tag_count <= tag_count + TAG_COUNT_WIDTH'(push) - TAG_COUNT_WIDTH'(pop);
-      room <= (tag_count + TAG_COUNT_WIDTH'(push) - TAG_COUNT_WIDTH'(pop)) != TAG_COUNT_WIDTH'(TAG_DEPTH);
+      tag_count <= count_next;
+      room <= count_next != TAG_COUNT_WIDTH'(TAG_DEPTH);
     end
   end
 
