@@ -9,6 +9,8 @@ interface specification, section Model checking. Rows DR-19 to DR-26 come from
 the review of this revision's changes (the exact age cap, twelve staging lines,
 withdrawn pull-ins, the bus turns and the response time) and are open: they were
 found after the RTL of the revision was built, and no fix or test exists yet.
+Rows DR-27 to DR-30 come from a second review of the changed rules, made on the
+documents alone, and are open in the same way.
 Test names are top-level tests of the testbench unless the row says otherwise.
 
 .. list-table::
@@ -318,3 +320,75 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        while twelve younger writes to other rows of its bank hold every
        staging register, full writes and partial writes in ECC mode, first
        column command within L)
+   * - DR-27
+     - PC0 is in read mode. A full write W to row 5 of bank 2 is staged, and
+       younger reads to row 9 of bank 2 wait with the bank closed. The ACT
+       serves the oldest request, W, and opens row 5. W does not count as a hit
+       in read mode, so the PRE is offered for the oldest read and closes row 5
+       after tRAS, and the next ACT serves W again. The bank alternates ACT and
+       PRE every tRC, and nothing to it issues until write mode is entered or W
+       ages (``AGE_CAP``, up to 65,535 cycles). In write mode an older read does the same to
+       staged writes. It becomes a deadlock when an aged write R waits for a
+       register in write mode (it was passed over under a REFSB of its bank
+       while the twelve registers went to writes to row 5 of bank 3) and a read
+       Q to row 9 of bank 3, younger than R and older than those writes, takes
+       every ACT of bank 3. No register is released, R stays free to issue, the
+       hold for R never ends, and the aging of Q does not change the mode.
+     - livelock until the age cap, deadlock with an aged write waiting
+     - Proposed, not done: the ACT pick counts the same requests as the PRE hit
+       test (a read in read mode, a write in write mode while it holds a
+       staging register, a write with RMW reads due in either mode), so a row
+       is opened only for a request that counts as a hit once it is open.
+     - not yet
+   * - DR-28
+     - All-bank mode, reference timing set. An urgent REF of the pseudo-channel
+       of R is carried in cycle a - 1, and R, a read, becomes aged in cycle a
+       as the oldest request. The debt rises again only one interval (1,658
+       cycles) after it reached POSTPONE, so no REF is carried for over 1,400
+       cycles from cycle a on, and L is 83 cycles. The REF keeps every command
+       of the pseudo-channel out for tRFC, so the ACT of R comes no earlier
+       than cycle a + 148 and its first RD no earlier than a + 154. In per-bank
+       mode a REFSB to the bank of R in cycle a - 1 does the same with tRFCSB
+       (ACT at a + 299 with the 600 slots of DR-23). The bound holds only if
+       "in the interval" is read as starting before cycle a, and the text does
+       not say so.
+     - spec contradiction
+     - Proposed, not done: charge every REF carried from cycle
+       a - ceil(tRFC/2) on, and every REFSB to the bank of R from cycle
+       a - ceil(tRFCSB/2) on, not only those carried in the interval.
+     - not yet
+   * - DR-29
+     - Per-bank mode, write mode. The staging registers hold writes to open
+       rows of banks 4 to 7. Behind them the write queue holds twelve writes to
+       bank 3, the only bank still owed in the round, and then more writes to
+       banks 4 to 7. The REFSB becomes urgent and goes to bank 3. While the
+       bank is held, its writes are passed over and the released registers go
+       to writes to banks 4 to 7. Once the REFSB has issued, bank 3 is no
+       longer held, its writes are the oldest, and they take each register as
+       it is released. After about twelve releases every register holds a write
+       whose ACT must wait tRFCSB (68 cycles) from the REFSB, and no WR issues
+       for about 50 cycles although banks 4 to 7 could be written. The
+       interface specification (section Selection order) states that this
+       cannot happen.
+     - spec contradiction (write stall)
+     - Proposed, not done: keep a bank held for staging until tRFCSB after its
+       REFSB (tRFC after a REF), except for an aged write, which is still
+       loaded once the REFSB has issued, so that the write term of L keeps its
+       form.
+     - not yet
+   * - DR-30
+     - Per-bank mode, reference timing set, adaptive paging. PC0 gets one
+       single-atom read every 3 cycles, to banks 0 to 14 in turn, each to a new
+       row. Each ACT issues on arrival, one every 6 slots, which tRRD and tFAW
+       allow. Bank 15 was used least recently, so the last REFSB of the round
+       goes to it at the latest. That REFSB needs tRREFD = 7 slots after the
+       last ACT of PC0, and the next ACT is allowed after 6 and placed, so the
+       REFSB is never legal. Urgency blocks only bank 15, the ACTs go on and
+       the debt passes POSTPONE. U allows for one tRREFD only. Any timing set
+       with tRRD < tRREFD and tFAW <= 4 (tRREFD - 1) has the case.
+     - data loss (refresh missed)
+     - Proposed, not done: at urgency in per-bank mode, hold back the ACTs of
+       the pseudo-channel from the cycle in which the REFSB is allowed by the
+       rules of its own bank until it has issued. This costs at most tRREFD of
+       ACT slots per urgent REFSB.
+     - not yet
