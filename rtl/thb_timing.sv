@@ -450,13 +450,15 @@ module thb_timing
       .NUM_LIMITS (NUM_SLOTS + 1),
       .SOON_SLOTS (SOON_SLOTS)
   ) u_power (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait ({after_cke, after_xs, after_xp}),
-      .option_until({until_cke, until_xs, until_xp}),
-      .option_hit  ({entry_hit, srx_hit, pdx_hit}),
-      .wait_slots  (power_wait),
-      .ok          (power_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .option_wait      ({after_cke, after_xs, after_xp}),
+      .option_wait_last ({after_cke, after_xs, after_xp}),
+      .option_until_last({until_cke, until_xs, until_xp}),
+      .option_hit       ({entry_hit, srx_hit, pdx_hit}),
+      .wait_slots       (power_wait),
+      .wait_last        (),
+      .ok               (power_ok)
   );
 
   // tMRD and the reset wait before anything
@@ -467,13 +469,15 @@ module thb_timing
       .SOON_SLOTS (SOON_SLOTS),
       .RESET_WAIT (RESET_SLOTS)
   ) u_mode (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait (after_mrd),
-      .option_until(until_mrd),
-      .option_hit  (mrs_hit),
-      .wait_slots  (mode_wait),
-      .ok          (mode_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .option_wait      (after_mrd),
+      .option_wait_last (after_mrd),
+      .option_until_last(until_mrd),
+      .option_hit       (mrs_hit),
+      .wait_slots       (mode_wait),
+      .wait_last        (),
+      .ok               (mode_ok)
   );
 
   assign chan_ok = power_ok[NUM_SLOTS-1:0] & mode_ok;
@@ -528,13 +532,15 @@ module thb_timing
       .NUM_LIMITS (NUM_SLOTS),
       .SOON_SLOTS (SOON_SLOTS)
   ) u_entry (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait (entry_option_wait),
-      .option_until(entry_option_until),
-      .option_hit  (entry_option_hit),
-      .wait_slots  (entry_wait),
-      .ok          (entry_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .option_wait      (entry_option_wait),
+      .option_wait_last (entry_option_wait),
+      .option_until_last(entry_option_until),
+      .option_hit       (entry_option_hit),
+      .wait_slots       (entry_wait),
+      .wait_last        (),
+      .ok               (entry_ok)
   );
 
   // an ACT in slot 1 also holds row slot 0 of the next cycle

@@ -62,6 +62,9 @@ module thb_timing_bank
 
   localparam int unsigned RP_OPTIONS = 3 * NUM_SLOTS;
 
+  // the auto-precharge options depend on the bank state
+  localparam logic [RP_OPTIONS-1:0] RP_HELD = {{(2 * NUM_SLOTS) {1'b1}}, {NUM_SLOTS{1'b0}}};
+
   logic [    NUM_SLOTS-1:0]            open_before;
   logic [    NUM_SLOTS-1:0]            precharge_hit;
   logic                                open_next;
@@ -69,15 +72,14 @@ module thb_timing_bank
 
   logic [    NUM_SLOTS-1:0]            ras_ok;
   logic [    NUM_SLOTS-1:0]            column_pre_ok;
-  logic                                ras_later;
-  logic [        WIDTH-1:0]            ras_rp;
-  logic [        WIDTH-1:0]            ras_rp_until;
-  logic [        WIDTH-1:0]            column_rp;
-  logic [        WIDTH-1:0]            column_rp_until;
+  logic [        WIDTH-1:0]            ras_last;
+  logic [        WIDTH-1:0]            column_pre_last;
   logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_rda;
   logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_wra;
-  logic [    NUM_SLOTS-1:0][WIDTH-1:0] until_rda;
-  logic [    NUM_SLOTS-1:0][WIDTH-1:0] until_wra;
+  logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_rda_last;
+  logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_wra_last;
+  logic [    NUM_SLOTS-1:0][WIDTH-1:0] until_rda_last;
+  logic [    NUM_SLOTS-1:0][WIDTH-1:0] until_wra_last;
 
   // open row, slot 0 before slot 1
   always_comb begin
@@ -113,25 +115,37 @@ module thb_timing_bank
   // An RDA or WRA precharges at the latest of tRAS, the column-to-PRE wait of earlier commands and its
   // own tRTP or write recovery, and tRP runs from there. The column-to-PRE wait includes the write
   // recovery of an earlier WR, which can still be running when an RDA issues after tWTR. The three are
-  // compared on the counters themselves, with the tRP sums formed beside the compares, so there is no
-  // earliest-PRE counter on the issue decode.
-  assign pre_ok          = ras_ok & column_pre_ok;
-  assign ras_later       = ras_wait > column_pre_wait;
-  assign ras_rp          = ras_wait + trp_minus_two;
-  assign ras_rp_until    = ras_wait + trp;
-  assign column_rp       = column_pre_wait + trp_minus_two;
-  assign column_rp_until = column_pre_wait + trp;
+  // compared on the counters themselves, with the tRP sums formed beside the compares. The tRP
+  // counter selects its option a cycle after the hit, so the option is formed a second time from
+  // the waits of the last cycle.
+  function automatic logic [WIDTH-1:0] auto_precharge(
+      input logic [WIDTH-1:0] ras, input logic [WIDTH-1:0] column_pre,
+      input logic [WIDTH-1:0] own_until, input logic [WIDTH-1:0] own_rp,
+      input logic [WIDTH-1:0] rp);
+    logic own_first;
+    own_first = (ras <= own_until) && (column_pre <= own_until);
+    if (own_first) begin
+      return own_rp;
+    end
+    return (ras > column_pre) ? ras + rp : column_pre + rp;
+  endfunction
+
+  assign pre_ok = ras_ok & column_pre_ok;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      logic rtp_first;
-      logic write_first;
-      rtp_first    = (ras_wait <= until_rtp[s]) && (column_pre_wait <= until_rtp[s]);
-      write_first  = (ras_wait <= until_write[s]) && (column_pre_wait <= until_write[s]);
-      after_rda[s] = rtp_first ? after_rtp_rp[s] : ras_later ? ras_rp : column_rp;
-      until_rda[s] = rtp_first ? until_rtp_rp[s] : ras_later ? ras_rp_until : column_rp_until;
-      after_wra[s] = write_first ? after_write_rp[s] : ras_later ? ras_rp : column_rp;
-      until_wra[s] = write_first ? until_write_rp[s] : ras_later ? ras_rp_until : column_rp_until;
+      after_rda[s] =
+          auto_precharge(ras_wait, column_pre_wait, until_rtp[s], after_rtp_rp[s], trp_minus_two);
+      after_wra[s] = auto_precharge(ras_wait, column_pre_wait, until_write[s], after_write_rp[s],
+                                    trp_minus_two);
+      after_rda_last[s] =
+          auto_precharge(ras_last, column_pre_last, until_rtp[s], after_rtp_rp[s], trp_minus_two);
+      after_wra_last[s] = auto_precharge(ras_last, column_pre_last, until_write[s],
+                                         after_write_rp[s], trp_minus_two);
+      until_rda_last[s] =
+          auto_precharge(ras_last, column_pre_last, until_rtp[s], until_rtp_rp[s], trp);
+      until_wra_last[s] =
+          auto_precharge(ras_last, column_pre_last, until_write[s], until_write_rp[s], trp);
     end
   end
 
@@ -142,13 +156,15 @@ module thb_timing_bank
       .NUM_LIMITS (NUM_SLOTS + 1),
       .SOON_SLOTS (SOON_SLOTS)
   ) u_rc (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait (after_rc),
-      .option_until(until_rc),
-      .option_hit  (act_hit),
-      .wait_slots  (rc_wait),
-      .ok          (rc_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .option_wait      (after_rc),
+      .option_wait_last (after_rc),
+      .option_until_last(until_rc),
+      .option_hit       (act_hit),
+      .wait_slots       (rc_wait),
+      .wait_last        (),
+      .ok               (rc_ok)
   );
 
   // precharge to ACT, REF, REFSB, MRS and SRE, tRP
@@ -156,15 +172,18 @@ module thb_timing_bank
       .WIDTH      (WIDTH),
       .NUM_OPTIONS(RP_OPTIONS),
       .NUM_LIMITS (NUM_SLOTS + 1),
-      .SOON_SLOTS (SOON_SLOTS)
+      .SOON_SLOTS (SOON_SLOTS),
+      .HELD_OK    (RP_HELD)
   ) u_rp (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait ({after_wra, after_rda, after_rp}),
-      .option_until({until_wra, until_rda, until_rp}),
-      .option_hit  ({wra_hit, rda_hit, precharge_hit}),
-      .wait_slots  (rp_wait),
-      .ok          (rp_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .option_wait      ({after_wra, after_rda, after_rp}),
+      .option_wait_last ({after_wra_last, after_rda_last, after_rp}),
+      .option_until_last({until_wra_last, until_rda_last, until_rp}),
+      .option_hit       ({wra_hit, rda_hit, precharge_hit}),
+      .wait_slots       (rp_wait),
+      .wait_last        (),
+      .ok               (rp_ok)
   );
 
   // REFSB to ACT, REFSB, REF and SRE, tRFCSB
@@ -174,13 +193,15 @@ module thb_timing_bank
       .NUM_LIMITS (NUM_SLOTS + 1),
       .SOON_SLOTS (SOON_SLOTS)
   ) u_rfcsb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait (after_rfcsb),
-      .option_until(until_rfcsb),
-      .option_hit  (refsb_hit),
-      .wait_slots  (rfcsb_wait),
-      .ok          (rfcsb_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .option_wait      (after_rfcsb),
+      .option_wait_last (after_rfcsb),
+      .option_until_last(until_rfcsb),
+      .option_hit       (refsb_hit),
+      .wait_slots       (rfcsb_wait),
+      .wait_last        (),
+      .ok               (rfcsb_ok)
   );
 
   // ACT to PRE, tRAS
@@ -190,13 +211,15 @@ module thb_timing_bank
       .NUM_LIMITS (NUM_SLOTS),
       .SOON_SLOTS (SOON_SLOTS)
   ) u_ras (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait (after_ras),
-      .option_until(until_ras),
-      .option_hit  (act_hit),
-      .wait_slots  (ras_wait),
-      .ok          (ras_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .option_wait      (after_ras),
+      .option_wait_last (after_ras),
+      .option_until_last(until_ras),
+      .option_hit       (act_hit),
+      .wait_slots       (ras_wait),
+      .wait_last        (ras_last),
+      .ok               (ras_ok)
   );
 
   // RD and WR to PRE, tRTP and write recovery
@@ -206,13 +229,15 @@ module thb_timing_bank
       .NUM_LIMITS (NUM_SLOTS),
       .SOON_SLOTS (SOON_SLOTS)
   ) u_column_pre (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait ({after_write, after_rtp}),
-      .option_until({until_write, until_rtp}),
-      .option_hit  ({wr_hit, rd_hit}),
-      .wait_slots  (column_pre_wait),
-      .ok          (column_pre_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .option_wait      ({after_write, after_rtp}),
+      .option_wait_last ({after_write, after_rtp}),
+      .option_until_last({until_write, until_rtp}),
+      .option_hit       ({wr_hit, rd_hit}),
+      .wait_slots       (column_pre_wait),
+      .wait_last        (column_pre_last),
+      .ok               (column_pre_ok)
   );
 
   // ACT to column commands, tRCD
@@ -222,13 +247,15 @@ module thb_timing_bank
       .NUM_LIMITS (NUM_SLOTS),
       .SOON_SLOTS (SOON_SLOTS)
   ) u_rcd (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait (after_rcd),
-      .option_until(until_rcd),
-      .option_hit  (act_hit),
-      .wait_slots  (rcd_wait),
-      .ok          (rcd_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .option_wait      (after_rcd),
+      .option_wait_last (after_rcd),
+      .option_until_last(until_rcd),
+      .option_hit       (act_hit),
+      .wait_slots       (rcd_wait),
+      .wait_last        (),
+      .ok               (rcd_ok)
   );
 
   // ACT after another bank's ACT or REFSB, tRRD and tRREFD
@@ -238,13 +265,15 @@ module thb_timing_bank
       .NUM_LIMITS (NUM_SLOTS),
       .SOON_SLOTS (SOON_SLOTS)
   ) u_act_spacing (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait ({after_rrefd, after_rrd}),
-      .option_until({until_rrefd, until_rrd}),
-      .option_hit  ({refsb_other_hit, act_other_hit}),
-      .wait_slots  (act_spacing_wait),
-      .ok          (act_spacing_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .option_wait      ({after_rrefd, after_rrd}),
+      .option_wait_last ({after_rrefd, after_rrd}),
+      .option_until_last({until_rrefd, until_rrd}),
+      .option_hit       ({refsb_other_hit, act_other_hit}),
+      .wait_slots       (act_spacing_wait),
+      .wait_last        (),
+      .ok               (act_spacing_ok)
   );
 
   // REFSB after another bank's ACT or REFSB, tRREFD
@@ -254,13 +283,15 @@ module thb_timing_bank
       .NUM_LIMITS (NUM_SLOTS),
       .SOON_SLOTS (SOON_SLOTS)
   ) u_refsb_spacing (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait (after_rrefd),
-      .option_until(until_rrefd),
-      .option_hit  (refsb_other_hit | act_other_hit),
-      .wait_slots  (refsb_spacing_wait),
-      .ok          (refsb_spacing_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .option_wait      (after_rrefd),
+      .option_wait_last (after_rrefd),
+      .option_until_last(until_rrefd),
+      .option_hit       (refsb_other_hit | act_other_hit),
+      .wait_slots       (refsb_spacing_wait),
+      .wait_last        (),
+      .ok               (refsb_spacing_ok)
   );
 
 `ifndef SYNTHESIS

@@ -1,18 +1,21 @@
 module thb_timing_counter
   import thb_pkg::*;
 #(
-    parameter int unsigned WIDTH       = LONG_TIMING_WIDTH + 1,
-    parameter int unsigned NUM_OPTIONS = 2,
-    parameter int unsigned NUM_LIMITS  = NUM_SLOTS,
-    parameter int unsigned SOON_SLOTS  = 5,
-    parameter int unsigned RESET_WAIT  = 0
+    parameter int unsigned                   WIDTH       = LONG_TIMING_WIDTH + 1,
+    parameter int unsigned                   NUM_OPTIONS = 2,
+    parameter int unsigned                   NUM_LIMITS  = NUM_SLOTS,
+    parameter int unsigned                   SOON_SLOTS  = 5,
+    parameter int unsigned                   RESET_WAIT  = 0,
+    parameter logic        [NUM_OPTIONS-1:0] HELD_OK     = '0
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic [NUM_OPTIONS-1:0][WIDTH-1:0] option_wait,
-    input  logic [NUM_OPTIONS-1:0][WIDTH-1:0] option_until,
+    input  logic [NUM_OPTIONS-1:0][WIDTH-1:0] option_wait_last,
+    input  logic [NUM_OPTIONS-1:0][WIDTH-1:0] option_until_last,
     input  logic [NUM_OPTIONS-1:0]            option_hit,
     output logic [      WIDTH-1:0]            wait_slots,
+    output logic [      WIDTH-1:0]            wait_last,
     output logic [ NUM_LIMITS-1:0]            ok
 );
 
@@ -31,48 +34,70 @@ module thb_timing_counter
 
   localparam logic [NUM_LIMITS-1:0] RESET_OK = reset_ok();
 
-  logic [      WIDTH-1:0]                 step;
-  logic [ NUM_LIMITS-1:0]                 step_ok;
+  // the last wait is one cycle above the reset wait, so that the first cycle shows RESET_WAIT
+  localparam logic [WIDTH-1:0] RESET_LAST = (RESET_WAIT == 0) ? '0 : WIDTH'(RESET_WAIT + NUM_SLOTS);
+
+  logic [NUM_OPTIONS-1:0]                 hit_q;
+  logic [ NUM_LIMITS-1:0]                 idle_ok_q;
+  logic [NUM_OPTIONS-1:0][NUM_LIMITS-1:0] option_ok_q;
+  logic [      WIDTH-1:0]                 step_last;
   logic [NUM_OPTIONS-1:0][     WIDTH-1:0] option_next;
   logic [NUM_OPTIONS-1:0][NUM_LIMITS-1:0] option_ok;
-  logic [      WIDTH-1:0]                 wait_next;
-  logic [ NUM_LIMITS-1:0]                 ok_next;
+  logic [ NUM_LIMITS-1:0]                 step_ok;
+  logic [NUM_OPTIONS-1:0][NUM_LIMITS-1:0] option_in_time;
 
-  // countdown by one cycle
-  assign step = (wait_slots > WIDTH'(NUM_SLOTS)) ? wait_slots - WIDTH'(NUM_SLOTS) : '0;
+  // The hits of the last cycle are registered and select the wait and the ok bits only now, so
+  // the issue path ends at a flop. Each option is formed from the last wait and the option of the
+  // last cycle, and option_wait_last must hold option_wait of the last cycle.
+  assign step_last = (wait_last > WIDTH'(NUM_SLOTS)) ? wait_last - WIDTH'(NUM_SLOTS) : '0;
 
-  // every outcome ahead of the issue decode
-  // option_until is option_wait + 2, so the flop is compared without first stepping it, and the ok
-  // bits are taken from the flop and the option separately.
+  always_comb begin
+    wait_slots = (hit_q == '0) ? step_last : '0;
+    for (int i = 0; i < NUM_OPTIONS; i++) begin
+      option_next[i] = (wait_last > option_until_last[i]) ? step_last : option_wait_last[i];
+      wait_slots     = wait_slots | (option_next[i] & {WIDTH{hit_q[i]}});
+    end
+  end
+
+  // ok bits, chosen by the hits of the last cycle
+  // An option whose wait is fixed by the timing registers has its limit compares here, and an
+  // option that depends on the bank state has its ok bits registered with the hit.
+  always_comb begin
+    for (int i = 0; i < NUM_OPTIONS; i++) begin
+      for (int k = 0; k < NUM_LIMITS; k++) begin
+        option_in_time[i][k] = HELD_OK[i] ? option_ok_q[i][k]
+                             : idle_ok_q[k] && (option_wait_last[i] <= limit(k));
+      end
+    end
+    ok = (hit_q == '0) ? idle_ok_q : '0;
+    for (int i = 0; i < NUM_OPTIONS; i++) begin
+      ok = ok | (option_in_time[i] & {NUM_LIMITS{hit_q[i]}});
+    end
+  end
+
+  // ok bits of the next cycle
   always_comb begin
     for (int k = 0; k < NUM_LIMITS; k++) begin
       step_ok[k] = wait_slots <= limit(k) + WIDTH'(NUM_SLOTS);
     end
     for (int i = 0; i < NUM_OPTIONS; i++) begin
-      option_next[i] = (wait_slots > option_until[i]) ? step : option_wait[i];
       for (int k = 0; k < NUM_LIMITS; k++) begin
-        option_ok[i][k] = step_ok[k] && (option_wait[i] <= limit(k));
+        option_ok[i][k] = HELD_OK[i] && step_ok[k] && (option_wait[i] <= limit(k));
       end
-    end
-  end
-
-  // late select
-  always_comb begin
-    wait_next = (option_hit == '0) ? step : '0;
-    ok_next   = (option_hit == '0) ? step_ok : '0;
-    for (int i = 0; i < NUM_OPTIONS; i++) begin
-      wait_next = wait_next | (option_next[i] & {WIDTH{option_hit[i]}});
-      ok_next   = ok_next | (option_ok[i] & {NUM_LIMITS{option_hit[i]}});
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_slots <= WIDTH'(RESET_WAIT);
-      ok         <= RESET_OK;
+      wait_last   <= RESET_LAST;
+      hit_q       <= '0;
+      idle_ok_q   <= RESET_OK;
+      option_ok_q <= '0;
     end else begin
-      wait_slots <= wait_next;
-      ok         <= ok_next;
+      wait_last   <= wait_slots;
+      hit_q       <= option_hit;
+      idle_ok_q   <= step_ok;
+      option_ok_q <= option_ok;
     end
   end
 
@@ -86,7 +111,14 @@ module thb_timing_counter
 
   for (genvar i = 0; i < NUM_OPTIONS; i++) begin : g_until_check
     a_until :
-    assert property (@(posedge clk) disable iff (!rst_n) option_until[i] == option_wait[i] + WIDTH'(NUM_SLOTS));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        option_until_last[i] == option_wait_last[i] + WIDTH'(NUM_SLOTS));
+
+    a_option_last :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        option_hit[i] |=> option_wait_last[i] == $past(
+        option_wait[i]
+    ));
   end
 
   a_one_hit :

@@ -66,13 +66,15 @@ module thb_timing_pc
       .NUM_LIMITS (NUM_SLOTS),
       .SOON_SLOTS (SOON_SLOTS)
   ) u_read (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait ({after_write_read, after_ccd}),
-      .option_until({until_write_read, until_ccd}),
-      .option_hit  ({write_hit, read_hit}),
-      .wait_slots  (read_wait),
-      .ok          (read_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .option_wait      ({after_write_read, after_ccd}),
+      .option_wait_last ({after_write_read, after_ccd}),
+      .option_until_last({until_write_read, until_ccd}),
+      .option_hit       ({write_hit, read_hit}),
+      .wait_slots       (read_wait),
+      .wait_last        (),
+      .ok               (read_ok)
   );
 
   // earliest WR, tCCD and tRTW
@@ -82,13 +84,15 @@ module thb_timing_pc
       .NUM_LIMITS (NUM_SLOTS),
       .SOON_SLOTS (SOON_SLOTS)
   ) u_write (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait ({after_read_write, after_ccd}),
-      .option_until({until_read_write, until_ccd}),
-      .option_hit  ({read_hit, write_hit}),
-      .wait_slots  (write_wait),
-      .ok          (write_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .option_wait      ({after_read_write, after_ccd}),
+      .option_wait_last ({after_read_write, after_ccd}),
+      .option_until_last({until_read_write, until_ccd}),
+      .option_hit       ({read_hit, write_hit}),
+      .wait_slots       (write_wait),
+      .wait_last        (),
+      .ok               (write_ok)
   );
 
   // tRFC, nothing reaches the PC
@@ -98,13 +102,15 @@ module thb_timing_pc
       .NUM_LIMITS (NUM_SLOTS + 1),
       .SOON_SLOTS (SOON_SLOTS)
   ) u_ref (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .option_wait (after_rfc),
-      .option_until(until_rfc),
-      .option_hit  (ref_hit),
-      .wait_slots  (ref_wait),
-      .ok          (ref_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .option_wait      (after_rfc),
+      .option_wait_last (after_rfc),
+      .option_until_last(until_rfc),
+      .option_hit       (ref_hit),
+      .wait_slots       (ref_wait),
+      .wait_last        (),
+      .ok               (ref_ok)
   );
 
 `ifndef SYNTHESIS
