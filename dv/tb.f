@@ -2,6 +2,8 @@
 -f rtl/thb.f
 -f rtl/models.f
 dv/sva/thb_timing_monitor.sv
+dv/sva/thb_timing_ref.sv
+dv/sva/thb_timing_check.sv
 dv/sva/thb_props.sv
 +incdir+dv/tb
 dv/tb/tb_pkg.sv

@@ -29,8 +29,8 @@ rtl/thb_sched_queue.sv
 rtl/thb_timing.sv
 rtl/thb_timing_bank.sv
 rtl/thb_timing_counter.sv
+rtl/thb_timing_delays.sv
 rtl/thb_timing_faw.sv
 rtl/thb_timing_pairs.sv
 rtl/thb_timing_pc.sv
-rtl/thb_timing_ref.sv
 rtl/thb_top.sv

@@ -5,7 +5,10 @@ module thb_timing
 ) (
     input  logic                                                                   clk,
     input  logic                                                                   rst_n,
+    // only the timing registers are read here
+    // verilator lint_off UNUSEDSIGNAL
     input  thb_rcfg_t                                                              rcfg,
+    // verilator lint_on UNUSEDSIGNAL
     input  thb_row_cand_t [NUM_ROW_CAND-1:0]                                       row_cand,
     input  thb_col_cand_t [NUM_COL_CAND-1:0]                                       col_cand,
     output logic          [NUM_ROW_CAND-1:0][    NUM_SLOTS-1:0]                    row_ok,
@@ -30,220 +33,108 @@ module thb_timing
 
   typedef logic [NUM_SLOTS-1:0][CW-1:0] slot_wait_t;
 
-  // wait left after a command in slot s, counted from slot 0 of the next cycle
-  function automatic slot_wait_t wait_after(input logic [CW-1:0] delay);
-    slot_wait_t result;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      logic [CW-1:0] total;
-      total     = delay + CW'(s);
-      result[s] = (total > CW'(NUM_SLOTS)) ? total - CW'(NUM_SLOTS) : '0;
-    end
-    return result;
-  endfunction
-
-  // the same wait counted from slot 0 of the cycle of the command
-  function automatic slot_wait_t wait_from(input logic [CW-1:0] delay);
-    slot_wait_t result;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      logic [CW-1:0] total;
-      total     = delay + CW'(s);
-      result[s] = (total > CW'(NUM_SLOTS)) ? total : CW'(NUM_SLOTS);
-    end
-    return result;
-  endfunction
-
-  // every until is two slots above its wait, from reset on
-  localparam slot_wait_t UNTIL_ZERO = {NUM_SLOTS{CW'(NUM_SLOTS)}};
-
-  // no command before the derived delays below have loaded
+  // no command before the derived delays have loaded
   localparam int unsigned RESET_SLOTS = 2 * NUM_SLOTS;
-
-  function automatic slot_wait_t plus(input slot_wait_t wait_slots, input logic [CW-1:0] delay);
-    slot_wait_t result;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      result[s] = wait_slots[s] + delay;
-    end
-    return result;
-  endfunction
 
   function automatic logic [CW-1:0] larger(input logic [CW-1:0] a, input logic [CW-1:0] b);
     return (a > b) ? a : b;
   endfunction
 
   // derived delays
-  // These are registered in two stages to take the adders off the issue path. After reset they are
-  // zero until the second cycle, so the tMRD counter starts RESET_SLOTS out and no command is legal
-  // before then. Timing registers change only while the controller is disabled, so no later lag is
-  // seen.
-  logic [CW-1:0] write_recovery;
-  logic [CW-1:0] write_to_read;
-  logic [CW-1:0] read_to_write;
-  logic [CW-1:0] read_done;
-  // the sums take RL, WL, tWR and tWTR straight from rcfg, and tREFI is not needed here
-  // verilator lint_off UNUSEDSIGNAL
-  thb_timing_t   timing;
-  // verilator lint_on UNUSEDSIGNAL
-  slot_wait_t    after_rp;
-  slot_wait_t    until_rp;
-  slot_wait_t    after_rc;
-  slot_wait_t    until_rc;
-  slot_wait_t    after_rfcsb;
-  slot_wait_t    until_rfcsb;
-  slot_wait_t    after_ras;
-  slot_wait_t    until_ras;
-  slot_wait_t    after_rtp;
-  slot_wait_t    until_rtp;
-  slot_wait_t    after_write;
-  slot_wait_t    until_write;
-  slot_wait_t    after_rcd;
-  slot_wait_t    until_rcd;
-  slot_wait_t    after_rrd;
-  slot_wait_t    until_rrd;
-  slot_wait_t    after_rrefd;
-  slot_wait_t    until_rrefd;
-  slot_wait_t    after_faw;
-  slot_wait_t    after_ccd;
-  slot_wait_t    until_ccd;
-  slot_wait_t    after_write_read;
-  slot_wait_t    until_write_read;
-  slot_wait_t    after_read_write;
-  slot_wait_t    until_read_write;
-  slot_wait_t    after_rfc;
-  slot_wait_t    until_rfc;
-  slot_wait_t    after_mrd;
-  slot_wait_t    until_mrd;
-  slot_wait_t    after_xp;
-  slot_wait_t    until_xp;
-  slot_wait_t    after_xs;
-  slot_wait_t    until_xs;
-  slot_wait_t    after_cke;
-  slot_wait_t    until_cke;
-  slot_wait_t    after_read_done;
-  slot_wait_t    until_read_done;
+  slot_wait_t after_rp;
+  slot_wait_t until_rp;
+  slot_wait_t after_rc;
+  slot_wait_t until_rc;
+  slot_wait_t after_rfcsb;
+  slot_wait_t until_rfcsb;
+  slot_wait_t after_ras;
+  slot_wait_t until_ras;
+  slot_wait_t after_rtp;
+  slot_wait_t until_rtp;
+  slot_wait_t after_write;
+  slot_wait_t until_write;
+  slot_wait_t after_rcd;
+  slot_wait_t until_rcd;
+  slot_wait_t after_rrd;
+  slot_wait_t until_rrd;
+  slot_wait_t after_rrefd;
+  slot_wait_t until_rrefd;
+  slot_wait_t after_faw;
+  slot_wait_t after_ccd;
+  slot_wait_t until_ccd;
+  slot_wait_t after_write_read;
+  slot_wait_t until_write_read;
+  slot_wait_t after_read_write;
+  slot_wait_t until_read_write;
+  slot_wait_t after_rfc;
+  slot_wait_t until_rfc;
+  slot_wait_t after_mrd;
+  slot_wait_t until_mrd;
+  slot_wait_t after_xp;
+  slot_wait_t until_xp;
+  slot_wait_t after_xs;
+  slot_wait_t until_xs;
+  slot_wait_t after_cke;
+  slot_wait_t until_cke;
+  slot_wait_t after_read_done;
+  slot_wait_t until_read_done;
   logic [CW-1:0] trp;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_recovery <= '0;
-      write_to_read  <= '0;
-      read_to_write  <= '0;
-      read_done      <= '0;
-      timing         <= '0;
-    end else begin
-      write_recovery <= CW'(rcfg.timing.wl) + CW'(NUM_SLOTS) + CW'(rcfg.timing.twr);
-      write_to_read <= larger(
-          CW'(rcfg.timing.tccd), CW'(rcfg.timing.wl) + CW'(NUM_SLOTS) + CW'(rcfg.timing.twtr)
-      );
-      read_to_write <= larger(CW'(rcfg.timing.tccd), CW'(rcfg.timing.trtw));
-      read_done <= CW'(rcfg.timing.rl) + CW'(NUM_SLOTS);
-      timing <= rcfg.timing;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      after_rp         <= '0;
-      until_rp         <= UNTIL_ZERO;
-      after_rc         <= '0;
-      until_rc         <= UNTIL_ZERO;
-      after_rfcsb      <= '0;
-      until_rfcsb      <= UNTIL_ZERO;
-      after_ras        <= '0;
-      until_ras        <= UNTIL_ZERO;
-      after_rtp        <= '0;
-      until_rtp        <= UNTIL_ZERO;
-      after_write      <= '0;
-      until_write      <= UNTIL_ZERO;
-      after_rcd        <= '0;
-      until_rcd        <= UNTIL_ZERO;
-      after_rrd        <= '0;
-      until_rrd        <= UNTIL_ZERO;
-      after_rrefd      <= '0;
-      until_rrefd      <= UNTIL_ZERO;
-      after_faw        <= '0;
-      after_ccd        <= '0;
-      until_ccd        <= UNTIL_ZERO;
-      after_write_read <= '0;
-      until_write_read <= UNTIL_ZERO;
-      after_read_write <= '0;
-      until_read_write <= UNTIL_ZERO;
-      after_rfc        <= '0;
-      until_rfc        <= UNTIL_ZERO;
-      after_mrd        <= '0;
-      until_mrd        <= UNTIL_ZERO;
-      after_xp         <= '0;
-      until_xp         <= UNTIL_ZERO;
-      after_xs         <= '0;
-      until_xs         <= UNTIL_ZERO;
-      after_cke        <= '0;
-      until_cke        <= UNTIL_ZERO;
-      after_read_done  <= '0;
-      until_read_done  <= UNTIL_ZERO;
-      trp              <= '0;
-    end else begin
-      after_rp         <= wait_after(CW'(timing.trp));
-      until_rp         <= wait_from(CW'(timing.trp));
-      after_rc         <= wait_after(CW'(timing.trc));
-      until_rc         <= wait_from(CW'(timing.trc));
-      after_rfcsb      <= wait_after(CW'(timing.trfcsb));
-      until_rfcsb      <= wait_from(CW'(timing.trfcsb));
-      after_ras        <= wait_after(CW'(timing.tras));
-      until_ras        <= wait_from(CW'(timing.tras));
-      after_rtp        <= wait_after(CW'(timing.trtp));
-      until_rtp        <= wait_from(CW'(timing.trtp));
-      after_write      <= wait_after(write_recovery);
-      until_write      <= wait_from(write_recovery);
-      after_rcd        <= wait_after(CW'(timing.trcd));
-      until_rcd        <= wait_from(CW'(timing.trcd));
-      after_rrd        <= wait_after(CW'(timing.trrd));
-      until_rrd        <= wait_from(CW'(timing.trrd));
-      after_rrefd      <= wait_after(CW'(timing.trrefd));
-      until_rrefd      <= wait_from(CW'(timing.trrefd));
-      after_faw        <= wait_after(CW'(timing.tfaw));
-      after_ccd        <= wait_after(CW'(timing.tccd));
-      until_ccd        <= wait_from(CW'(timing.tccd));
-      after_write_read <= wait_after(write_to_read);
-      until_write_read <= wait_from(write_to_read);
-      after_read_write <= wait_after(read_to_write);
-      until_read_write <= wait_from(read_to_write);
-      after_rfc        <= wait_after(CW'(timing.trfc));
-      until_rfc        <= wait_from(CW'(timing.trfc));
-      after_mrd        <= wait_after(CW'(timing.tmrd));
-      until_mrd        <= wait_from(CW'(timing.tmrd));
-      after_xp         <= wait_after(CW'(timing.txp));
-      until_xp         <= wait_from(CW'(timing.txp));
-      after_xs         <= wait_after(CW'(timing.txs));
-      until_xs         <= wait_from(CW'(timing.txs));
-      after_cke        <= wait_after(CW'(timing.tcke));
-      until_cke        <= wait_from(CW'(timing.tcke));
-      after_read_done  <= wait_after(read_done);
-      until_read_done  <= wait_from(read_done);
-      trp              <= CW'(timing.trp);
-    end
-  end
-
-  // tRP terms of the auto-precharge
   logic [CW-1:0] trp_minus_two;
-  slot_wait_t    after_rtp_rp;
-  slot_wait_t    until_rtp_rp;
-  slot_wait_t    after_write_rp;
-  slot_wait_t    until_write_rp;
+  slot_wait_t after_rtp_rp;
+  slot_wait_t until_rtp_rp;
+  slot_wait_t after_write_rp;
+  slot_wait_t until_write_rp;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trp_minus_two  <= '0 - CW'(NUM_SLOTS);
-      after_rtp_rp   <= '0;
-      until_rtp_rp   <= UNTIL_ZERO;
-      after_write_rp <= '0;
-      until_write_rp <= UNTIL_ZERO;
-    end else begin
-      trp_minus_two  <= CW'(timing.trp) - CW'(NUM_SLOTS);
-      after_rtp_rp   <= plus(wait_after(CW'(timing.trtp)), CW'(timing.trp));
-      until_rtp_rp   <= plus(wait_from(CW'(timing.trtp)), CW'(timing.trp));
-      after_write_rp <= plus(wait_after(write_recovery), CW'(timing.trp));
-      until_write_rp <= plus(wait_from(write_recovery), CW'(timing.trp));
-    end
-  end
+  thb_timing_delays #(
+      .CW(CW)
+  ) u_delays (
+      .clk(clk),
+      .rst_n(rst_n),
+      .registers(rcfg.timing),
+      .after_rp(after_rp),
+      .until_rp(until_rp),
+      .after_rc(after_rc),
+      .until_rc(until_rc),
+      .after_rfcsb(after_rfcsb),
+      .until_rfcsb(until_rfcsb),
+      .after_ras(after_ras),
+      .until_ras(until_ras),
+      .after_rtp(after_rtp),
+      .until_rtp(until_rtp),
+      .after_write(after_write),
+      .until_write(until_write),
+      .after_rcd(after_rcd),
+      .until_rcd(until_rcd),
+      .after_rrd(after_rrd),
+      .until_rrd(until_rrd),
+      .after_rrefd(after_rrefd),
+      .until_rrefd(until_rrefd),
+      .after_faw(after_faw),
+      .after_ccd(after_ccd),
+      .until_ccd(until_ccd),
+      .after_write_read(after_write_read),
+      .until_write_read(until_write_read),
+      .after_read_write(after_read_write),
+      .until_read_write(until_read_write),
+      .after_rfc(after_rfc),
+      .until_rfc(until_rfc),
+      .after_mrd(after_mrd),
+      .until_mrd(until_mrd),
+      .after_xp(after_xp),
+      .until_xp(until_xp),
+      .after_xs(after_xs),
+      .until_xs(until_xs),
+      .after_cke(after_cke),
+      .until_cke(until_cke),
+      .after_read_done(after_read_done),
+      .until_read_done(until_read_done),
+      .trp(trp),
+      .trp_minus_two(trp_minus_two),
+      .after_rtp_rp(after_rtp_rp),
+      .until_rtp_rp(until_rtp_rp),
+      .after_write_rp(after_write_rp),
+      .until_write_rp(until_write_rp)
+  );
 
   // issue decode, once for all banks
   logic [   NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] act_hit;
@@ -294,6 +185,8 @@ module thb_timing
   logic [NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_rcd_ok;
   logic [NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_act_spacing_ok;
   logic [NUM_PC-1:0][NB-1:0][NUM_SLOTS-1:0] bank_refsb_spacing_ok;
+  // the waits are read by the bound reference check
+  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PC-1:0][NB-1:0][       CW-1:0] bank_rc_wait;
   logic [NUM_PC-1:0][NB-1:0][       CW-1:0] bank_rp_wait;
   logic [NUM_PC-1:0][NB-1:0][       CW-1:0] bank_rfcsb_wait;
@@ -302,6 +195,7 @@ module thb_timing
   logic [NUM_PC-1:0][NB-1:0][       CW-1:0] bank_rcd_wait;
   logic [NUM_PC-1:0][NB-1:0][       CW-1:0] bank_act_spacing_wait;
   logic [NUM_PC-1:0][NB-1:0][       CW-1:0] bank_refsb_spacing_wait;
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar p = 0; p < NUM_PC; p++) begin : g_pc_banks
     for (genvar b = 0; b < NB; b++) begin : g_bank
@@ -372,10 +266,13 @@ module thb_timing
   logic [NUM_PC-1:0][NUM_SLOTS-1:0] pc_read_ok;
   logic [NUM_PC-1:0][NUM_SLOTS-1:0] pc_write_ok;
   logic [NUM_PC-1:0][  NUM_SLOTS:0] pc_ref_ok;
+  // the waits are read by the bound reference check
+  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PC-1:0][       CW-1:0] pc_faw_wait;
   logic [NUM_PC-1:0][       CW-1:0] pc_read_wait;
   logic [NUM_PC-1:0][       CW-1:0] pc_write_wait;
   logic [NUM_PC-1:0][       CW-1:0] pc_ref_wait;
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar p = 0; p < NUM_PC; p++) begin : g_pc
     thb_timing_pc #(
@@ -418,9 +315,12 @@ module thb_timing
   logic       [  NUM_SLOTS:0] power_ok;
   logic       [NUM_SLOTS-1:0] mode_ok;
   logic       [NUM_SLOTS-1:0] entry_ok;
+  // the waits are read by the bound reference check
+  // verilator lint_off UNUSEDSIGNAL
   logic       [       CW-1:0] power_wait;
   logic       [       CW-1:0] mode_wait;
   logic       [       CW-1:0] entry_wait;
+  // verilator lint_on UNUSEDSIGNAL
   thb_power_e                 power;
   thb_power_e                 power_next;
   logic                       row_busy;
@@ -453,11 +353,11 @@ module thb_timing
       .clk              (clk),
       .rst_n            (rst_n),
       .option_wait      ({after_cke, after_xs, after_xp}),
+      .option_fits      ('0),
       .option_wait_last ({after_cke, after_xs, after_xp}),
       .option_until_last({until_cke, until_xs, until_xp}),
       .option_hit       ({entry_hit, srx_hit, pdx_hit}),
       .wait_slots       (power_wait),
-      .wait_last        (),
       .ok               (power_ok)
   );
 
@@ -472,11 +372,11 @@ module thb_timing
       .clk              (clk),
       .rst_n            (rst_n),
       .option_wait      (after_mrd),
+      .option_fits      ('0),
       .option_wait_last (after_mrd),
       .option_until_last(until_mrd),
       .option_hit       (mrs_hit),
       .wait_slots       (mode_wait),
-      .wait_last        (),
       .ok               (mode_ok)
   );
 
@@ -535,11 +435,11 @@ module thb_timing
       .clk              (clk),
       .rst_n            (rst_n),
       .option_wait      (entry_option_wait),
+      .option_fits      ('0),
       .option_wait_last (entry_option_wait),
       .option_until_last(entry_option_until),
       .option_hit       (entry_option_hit),
       .wait_slots       (entry_wait),
-      .wait_last        (),
       .ok               (entry_ok)
   );
 
@@ -673,153 +573,8 @@ module thb_timing
 `ifndef SYNTHESIS
   // assertions sample rst_n on the clock, the flops use it asynchronously
   // verilator lint_off SYNCASYNCNET
-  logic       [   NUM_SLOTS-1:0]                        ref_row_legal;
-  logic       [   NUM_SLOTS-1:0]                        ref_col_legal;
-  logic       [   NUM_SLOTS-1:0]                        ref_faw_legal;
-  logic       [   NUM_SLOTS-1:0]                        ref_row_match;
-  logic       [NUM_ROW_CAND-1:0][NUM_SLOTS-1:0]         ref_row_cand_legal;
-  logic       [NUM_COL_CAND-1:0][NUM_SLOTS-1:0]         ref_col_cand_legal;
-  logic       [      NUM_PC-1:0][       NB-1:0]         ref_open;
-  logic       [      NUM_PC-1:0][       NB-1:0][RW-1:0] ref_row;
-  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_rc_wait;
-  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_rp_wait;
-  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_rfcsb_wait;
-  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_ras_wait;
-  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_column_pre_wait;
-  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_rcd_wait;
-  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_act_spacing_wait;
-  logic       [      NUM_PC-1:0][       NB-1:0][CW-1:0] ref_bank_refsb_spacing_wait;
-  logic       [      NUM_PC-1:0][       CW-1:0]         ref_pc_faw_wait;
-  logic       [      NUM_PC-1:0][       CW-1:0]         ref_pc_read_wait;
-  logic       [      NUM_PC-1:0][       CW-1:0]         ref_pc_write_wait;
-  logic       [      NUM_PC-1:0][       CW-1:0]         ref_pc_ref_wait;
-  logic       [          CW-1:0]                        ref_power_wait;
-  logic       [          CW-1:0]                        ref_mode_wait;
-  logic       [          CW-1:0]                        ref_entry_wait;
-  thb_power_e                                           ref_power;
-  logic                                                 timing_legal;
-
-  thb_timing_ref #(
-      .CFG  (CFG),
-      .WIDTH(CW)
-  ) u_ref (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .rcfg                   (rcfg),
-      .row_cand               (row_cand),
-      .col_cand               (col_cand),
-      .issue_row              (issue_row),
-      .issue_col              (issue_col),
-      .row_legal              (ref_row_legal),
-      .col_legal              (ref_col_legal),
-      .faw_legal              (ref_faw_legal),
-      .row_cand_legal         (ref_row_cand_legal),
-      .col_cand_legal         (ref_col_cand_legal),
-      .open                   (ref_open),
-      .row                    (ref_row),
-      .bank_rc_wait           (ref_bank_rc_wait),
-      .bank_rp_wait           (ref_bank_rp_wait),
-      .bank_rfcsb_wait        (ref_bank_rfcsb_wait),
-      .bank_ras_wait          (ref_bank_ras_wait),
-      .bank_column_pre_wait   (ref_bank_column_pre_wait),
-      .bank_rcd_wait          (ref_bank_rcd_wait),
-      .bank_act_spacing_wait  (ref_bank_act_spacing_wait),
-      .bank_refsb_spacing_wait(ref_bank_refsb_spacing_wait),
-      .pc_faw_wait            (ref_pc_faw_wait),
-      .pc_read_wait           (ref_pc_read_wait),
-      .pc_write_wait          (ref_pc_write_wait),
-      .pc_ref_wait            (ref_pc_ref_wait),
-      .power_wait             (ref_power_wait),
-      .mode_wait              (ref_mode_wait),
-      .entry_wait             (ref_entry_wait),
-      .power                  (ref_power)
-  );
-
-  // an issued column command carries no row, so its row is taken from the matching candidate
-  always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      ref_row_match[s] = 1'b0;
-      for (int j = 0; j < NUM_COL_CAND; j++) begin
-        if (col_cand[j].valid && (col_cand[j].cmd == issue_col[s].cmd)
-            && (col_cand[j].pc == issue_col[s].pc) && (col_cand[j].bank == issue_col[s].bank)
-            && (col_cand[j].col == issue_col[s].col) && (32'(issue_col[s].bank) < NB)
-            && ref_open[issue_col[s].pc][issue_col[s].bank[BANK_WIDTH-1:0]]
-            && (ref_row[issue_col[s].pc][issue_col[s].bank[BANK_WIDTH-1:0]]
-                == col_cand[j].row[RW-1:0])) begin
-          ref_row_match[s] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign timing_legal = (rcfg.timing.trcd >= 2) && (rcfg.timing.trp >= 2) && (rcfg.timing.tras >= 2)
-                      && (rcfg.timing.trc >= 2) && (rcfg.timing.trrd >= 2) && (rcfg.timing.tfaw >= 2)
-                      && (rcfg.timing.tccd >= 2) && (rcfg.timing.twtr >= 2) && (rcfg.timing.trtw >= 2)
-                      && (rcfg.timing.twr >= 2) && (rcfg.timing.trtp >= 2) && (rcfg.timing.wl >= 2)
-                      && (rcfg.timing.rl >= 2) && (rcfg.timing.trrefd >= 2) && (rcfg.timing.txp >= 2)
-                      && (rcfg.timing.tcke >= 2) && (rcfg.timing.tmrd >= 2) && (rcfg.timing.trfc >= 2)
-                      && (rcfg.timing.trfcsb >= 2) && (rcfg.timing.txs >= 2);
-
-  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_issue_check
-    a_row_issue_legal :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        issue_row[s].cmd != ROW_NOP |-> ref_row_legal[s])
-    else $error("illegal %s in slot %0d", issue_row[s].cmd.name(), s);
-
-    a_col_issue_legal :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        issue_col[s].cmd != COL_NOP |-> ref_col_legal[s])
-    else $error("illegal %s in slot %0d", issue_col[s].cmd.name(), s);
-
-    a_four_act_window :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        issue_row[s].cmd == ROW_ACT |-> ref_faw_legal[s]);
-
-    a_column_open_row :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        issue_col[s].cmd inside {COL_RD, COL_RDA, COL_WR, COL_WRA} |-> ref_row_match[s]);
-
-    a_timing_minimum :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (issue_row[s].cmd != ROW_NOP) || (issue_col[s].cmd != COL_NOP) |-> timing_legal);
-
-    for (genvar i = 0; i < NUM_ROW_CAND; i++) begin : g_row
-      a_row_ok_safe :
-      assert property (@(posedge clk) disable iff (!rst_n) row_ok[i][s] |-> ref_row_cand_legal[i][s]);
-    end
-
-    for (genvar j = 0; j < NUM_COL_CAND; j++) begin : g_col
-      a_col_ok_safe :
-      assert property (@(posedge clk) disable iff (!rst_n) col_ok[j][s] |-> ref_col_cand_legal[j][s]);
-    end
-  end
-
-  a_bank_state :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_open == ref_open);
-
   a_row_bus :
   assert property (@(posedge clk) disable iff (!rst_n) row_busy |-> issue_row[0].cmd == ROW_NOP);
-
-  a_bank_counters :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (bank_rc_wait == ref_bank_rc_wait) &&
-      (bank_rp_wait == ref_bank_rp_wait) &&
-      (bank_rfcsb_wait == ref_bank_rfcsb_wait) &&
-      (bank_ras_wait == ref_bank_ras_wait) &&
-      (bank_column_pre_wait == ref_bank_column_pre_wait) &&
-      (bank_rcd_wait == ref_bank_rcd_wait) &&
-      (bank_act_spacing_wait == ref_bank_act_spacing_wait) &&
-      (bank_refsb_spacing_wait == ref_bank_refsb_spacing_wait));
-
-  a_pc_counters :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (pc_faw_wait == ref_pc_faw_wait) && (pc_read_wait == ref_pc_read_wait)
-      && (pc_write_wait == ref_pc_write_wait) && (pc_ref_wait == ref_pc_ref_wait));
-
-  a_channel_counters :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (power_wait == ref_power_wait) && (mode_wait == ref_mode_wait)
-      && (entry_wait == ref_entry_wait) && (power == ref_power));
   // verilator lint_on SYNCASYNCNET
 `endif
 

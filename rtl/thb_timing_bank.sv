@@ -62,24 +62,28 @@ module thb_timing_bank
 
   localparam int unsigned RP_OPTIONS = 3 * NUM_SLOTS;
 
-  // the auto-precharge options depend on the bank state
-  localparam logic [RP_OPTIONS-1:0] RP_HELD = {{(2 * NUM_SLOTS) {1'b1}}, {NUM_SLOTS{1'b0}}};
+  localparam int unsigned RP_LIMITS = NUM_SLOTS + 1;
 
-  logic [    NUM_SLOTS-1:0]            open_before;
-  logic [    NUM_SLOTS-1:0]            precharge_hit;
-  logic                                open_next;
-  logic [CFG.ROW_WIDTH-1:0]            row_next;
+  // the auto-precharge options have their limit compares formed here
+  localparam logic [RP_OPTIONS-1:0] RP_GIVEN = {{(2 * NUM_SLOTS) {1'b1}}, {NUM_SLOTS{1'b0}}};
 
-  logic [    NUM_SLOTS-1:0]            ras_ok;
-  logic [    NUM_SLOTS-1:0]            column_pre_ok;
-  logic [        WIDTH-1:0]            ras_last;
-  logic [        WIDTH-1:0]            column_pre_last;
-  logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_rda;
-  logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_wra;
-  logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_rda_last;
-  logic [    NUM_SLOTS-1:0][WIDTH-1:0] after_wra_last;
-  logic [    NUM_SLOTS-1:0][WIDTH-1:0] until_rda_last;
-  logic [    NUM_SLOTS-1:0][WIDTH-1:0] until_wra_last;
+  typedef logic [NUM_SLOTS-1:0][RP_LIMITS-1:0] slot_fits_t;
+
+  logic       [    NUM_SLOTS-1:0]            open_before;
+  logic       [    NUM_SLOTS-1:0]            precharge_hit;
+  logic                                      open_next;
+  logic       [CFG.ROW_WIDTH-1:0]            row_next;
+
+  logic       [    NUM_SLOTS-1:0]            ras_ok;
+  logic       [    NUM_SLOTS-1:0]            column_pre_ok;
+  logic       [    NUM_SLOTS-1:0][WIDTH-1:0] after_rda;
+  logic       [    NUM_SLOTS-1:0][WIDTH-1:0] after_wra;
+  slot_fits_t                                rda_fits;
+  slot_fits_t                                wra_fits;
+  logic       [    NUM_SLOTS-1:0][WIDTH-1:0] after_rda_last;
+  logic       [    NUM_SLOTS-1:0][WIDTH-1:0] after_wra_last;
+  logic       [    NUM_SLOTS-1:0][WIDTH-1:0] until_rda_last;
+  logic       [    NUM_SLOTS-1:0][WIDTH-1:0] until_wra_last;
 
   // open row, slot 0 before slot 1
   always_comb begin
@@ -114,40 +118,80 @@ module thb_timing_bank
   // auto-precharge
   // An RDA or WRA precharges at the latest of tRAS, the column-to-PRE wait of earlier commands and its
   // own tRTP or write recovery, and tRP runs from there. The column-to-PRE wait includes the write
-  // recovery of an earlier WR, which can still be running when an RDA issues after tWTR. The three are
-  // compared on the counters themselves, with the tRP sums formed beside the compares. The tRP
-  // counter selects its option a cycle after the hit, so the option is formed a second time from
-  // the waits of the last cycle.
-  function automatic logic [WIDTH-1:0] auto_precharge(
-      input logic [WIDTH-1:0] ras, input logic [WIDTH-1:0] column_pre,
-      input logic [WIDTH-1:0] own_until, input logic [WIDTH-1:0] own_rp,
-      input logic [WIDTH-1:0] rp);
-    logic own_first;
-    own_first = (ras <= own_until) && (column_pre <= own_until);
-    if (own_first) begin
-      return own_rp;
-    end
-    return (ras > column_pre) ? ras + rp : column_pre + rp;
-  endfunction
+  // recovery of an earlier WR, which can still be running when an RDA issues after tWTR. The tRP
+  // counter selects its option a cycle after the hit, so the terms of the option are registered
+  // in every cycle: the later of tRAS and column-to-PRE plus tRP, and whether the command's own
+  // wait comes last.
+  logic [    WIDTH-1:0] auto_after;
+  logic [    WIDTH-1:0] auto_until;
+  logic [NUM_SLOTS-1:0] rda_own;
+  logic [NUM_SLOTS-1:0] wra_own;
+  logic [    WIDTH-1:0] auto_after_q;
+  logic [    WIDTH-1:0] auto_until_q;
+  logic [NUM_SLOTS-1:0] rda_own_q;
+  logic [NUM_SLOTS-1:0] wra_own_q;
 
   assign pre_ok = ras_ok & column_pre_ok;
+  assign auto_after = (ras_wait > column_pre_wait) ? ras_wait + trp_minus_two
+                    : column_pre_wait + trp_minus_two;
+  assign auto_until = (ras_wait > column_pre_wait) ? ras_wait + trp : column_pre_wait + trp;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      after_rda[s] =
-          auto_precharge(ras_wait, column_pre_wait, until_rtp[s], after_rtp_rp[s], trp_minus_two);
-      after_wra[s] = auto_precharge(ras_wait, column_pre_wait, until_write[s], after_write_rp[s],
-                                    trp_minus_two);
-      after_rda_last[s] =
-          auto_precharge(ras_last, column_pre_last, until_rtp[s], after_rtp_rp[s], trp_minus_two);
-      after_wra_last[s] = auto_precharge(ras_last, column_pre_last, until_write[s],
-                                         after_write_rp[s], trp_minus_two);
-      until_rda_last[s] =
-          auto_precharge(ras_last, column_pre_last, until_rtp[s], until_rtp_rp[s], trp);
-      until_wra_last[s] =
-          auto_precharge(ras_last, column_pre_last, until_write[s], until_write_rp[s], trp);
+      rda_own[s]        = (ras_wait <= until_rtp[s]) && (column_pre_wait <= until_rtp[s]);
+      wra_own[s]        = (ras_wait <= until_write[s]) && (column_pre_wait <= until_write[s]);
+      after_rda[s]      = rda_own[s] ? after_rtp_rp[s] : auto_after;
+      after_wra[s]      = wra_own[s] ? after_write_rp[s] : auto_after;
+      after_rda_last[s] = rda_own_q[s] ? after_rtp_rp[s] : auto_after_q;
+      after_wra_last[s] = wra_own_q[s] ? after_write_rp[s] : auto_after_q;
+      until_rda_last[s] = rda_own_q[s] ? until_rtp_rp[s] : auto_until_q;
+      until_wra_last[s] = wra_own_q[s] ? until_write_rp[s] : auto_until_q;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      auto_after_q <= '0;
+      auto_until_q <= WIDTH'(NUM_SLOTS);
+      rda_own_q    <= '0;
+      wra_own_q    <= '0;
+    end else begin
+      auto_after_q <= auto_after;
+      auto_until_q <= auto_until;
+      rda_own_q    <= rda_own;
+      wra_own_q    <= wra_own;
+    end
+  end
+
+  // The ok bits of an auto-precharge compare the two waits with the limit less tRP rather than
+  // their sum with the limit, which keeps the adder off the counter loop.
+  function automatic logic [WIDTH-1:0] rp_limit(input int unsigned index);
+    return (index < NUM_SLOTS) ? WIDTH'(index) : WIDTH'(SOON_SLOTS);
+  endfunction
+
+  function automatic slot_fits_t auto_precharge_fits(
+      input logic [WIDTH-1:0] ras, input logic [WIDTH-1:0] column_pre, input logic [WIDTH-1:0] rp,
+      input logic [NUM_SLOTS-1:0] own_first, input logic [NUM_SLOTS-1:0][WIDTH-1:0] own_rp);
+    slot_fits_t result;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int k = 0; k < RP_LIMITS; k++) begin
+        logic             room_ok;
+        logic [WIDTH-1:0] room;
+        room_ok = rp <= rp_limit(k);
+        room = rp_limit(k) - rp;
+        result[s][k] = own_first[s] ? own_rp[s] <= rp_limit(k) :
+            room_ok && (ras <= room) && (column_pre <= room);
+      end
+    end
+    return result;
+  endfunction
+
+  assign rda_fits = auto_precharge_fits(
+      ras_wait, column_pre_wait, trp_minus_two, rda_own, after_rtp_rp
+  );
+  assign wra_fits = auto_precharge_fits(
+      ras_wait, column_pre_wait, trp_minus_two, wra_own, after_write_rp
+  );
 
   // ACT to ACT, tRC
   thb_timing_counter #(
@@ -159,11 +203,11 @@ module thb_timing_bank
       .clk              (clk),
       .rst_n            (rst_n),
       .option_wait      (after_rc),
+      .option_fits      ('0),
       .option_wait_last (after_rc),
       .option_until_last(until_rc),
       .option_hit       (act_hit),
       .wait_slots       (rc_wait),
-      .wait_last        (),
       .ok               (rc_ok)
   );
 
@@ -171,18 +215,18 @@ module thb_timing_bank
   thb_timing_counter #(
       .WIDTH      (WIDTH),
       .NUM_OPTIONS(RP_OPTIONS),
-      .NUM_LIMITS (NUM_SLOTS + 1),
+      .NUM_LIMITS (RP_LIMITS),
       .SOON_SLOTS (SOON_SLOTS),
-      .HELD_OK    (RP_HELD)
+      .GIVEN_FITS (RP_GIVEN)
   ) u_rp (
       .clk              (clk),
       .rst_n            (rst_n),
       .option_wait      ({after_wra, after_rda, after_rp}),
+      .option_fits      ({wra_fits, rda_fits, {(NUM_SLOTS * RP_LIMITS) {1'b0}}}),
       .option_wait_last ({after_wra_last, after_rda_last, after_rp}),
       .option_until_last({until_wra_last, until_rda_last, until_rp}),
       .option_hit       ({wra_hit, rda_hit, precharge_hit}),
       .wait_slots       (rp_wait),
-      .wait_last        (),
       .ok               (rp_ok)
   );
 
@@ -196,11 +240,11 @@ module thb_timing_bank
       .clk              (clk),
       .rst_n            (rst_n),
       .option_wait      (after_rfcsb),
+      .option_fits      ('0),
       .option_wait_last (after_rfcsb),
       .option_until_last(until_rfcsb),
       .option_hit       (refsb_hit),
       .wait_slots       (rfcsb_wait),
-      .wait_last        (),
       .ok               (rfcsb_ok)
   );
 
@@ -214,11 +258,11 @@ module thb_timing_bank
       .clk              (clk),
       .rst_n            (rst_n),
       .option_wait      (after_ras),
+      .option_fits      ('0),
       .option_wait_last (after_ras),
       .option_until_last(until_ras),
       .option_hit       (act_hit),
       .wait_slots       (ras_wait),
-      .wait_last        (ras_last),
       .ok               (ras_ok)
   );
 
@@ -232,11 +276,11 @@ module thb_timing_bank
       .clk              (clk),
       .rst_n            (rst_n),
       .option_wait      ({after_write, after_rtp}),
+      .option_fits      ('0),
       .option_wait_last ({after_write, after_rtp}),
       .option_until_last({until_write, until_rtp}),
       .option_hit       ({wr_hit, rd_hit}),
       .wait_slots       (column_pre_wait),
-      .wait_last        (column_pre_last),
       .ok               (column_pre_ok)
   );
 
@@ -250,11 +294,11 @@ module thb_timing_bank
       .clk              (clk),
       .rst_n            (rst_n),
       .option_wait      (after_rcd),
+      .option_fits      ('0),
       .option_wait_last (after_rcd),
       .option_until_last(until_rcd),
       .option_hit       (act_hit),
       .wait_slots       (rcd_wait),
-      .wait_last        (),
       .ok               (rcd_ok)
   );
 
@@ -268,11 +312,11 @@ module thb_timing_bank
       .clk              (clk),
       .rst_n            (rst_n),
       .option_wait      ({after_rrefd, after_rrd}),
+      .option_fits      ('0),
       .option_wait_last ({after_rrefd, after_rrd}),
       .option_until_last({until_rrefd, until_rrd}),
       .option_hit       ({refsb_other_hit, act_other_hit}),
       .wait_slots       (act_spacing_wait),
-      .wait_last        (),
       .ok               (act_spacing_ok)
   );
 
@@ -286,11 +330,11 @@ module thb_timing_bank
       .clk              (clk),
       .rst_n            (rst_n),
       .option_wait      (after_rrefd),
+      .option_fits      ('0),
       .option_wait_last (after_rrefd),
       .option_until_last(until_rrefd),
       .option_hit       (refsb_other_hit | act_other_hit),
       .wait_slots       (refsb_spacing_wait),
-      .wait_last        (),
       .ok               (refsb_spacing_ok)
   );
 

@@ -6,17 +6,19 @@ module thb_timing_counter
     parameter int unsigned                   NUM_LIMITS  = NUM_SLOTS,
     parameter int unsigned                   SOON_SLOTS  = 5,
     parameter int unsigned                   RESET_WAIT  = 0,
-    parameter logic        [NUM_OPTIONS-1:0] HELD_OK     = '0
+    parameter logic        [NUM_OPTIONS-1:0] GIVEN_FITS  = '0
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic [NUM_OPTIONS-1:0][WIDTH-1:0] option_wait,
-    input  logic [NUM_OPTIONS-1:0][WIDTH-1:0] option_wait_last,
-    input  logic [NUM_OPTIONS-1:0][WIDTH-1:0] option_until_last,
-    input  logic [NUM_OPTIONS-1:0]            option_hit,
-    output logic [      WIDTH-1:0]            wait_slots,
-    output logic [      WIDTH-1:0]            wait_last,
-    output logic [ NUM_LIMITS-1:0]            ok
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic [NUM_OPTIONS-1:0][     WIDTH-1:0] option_wait,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [NUM_OPTIONS-1:0][NUM_LIMITS-1:0] option_fits,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [NUM_OPTIONS-1:0][     WIDTH-1:0] option_wait_last,
+    input  logic [NUM_OPTIONS-1:0][     WIDTH-1:0] option_until_last,
+    input  logic [NUM_OPTIONS-1:0]                 option_hit,
+    output logic [      WIDTH-1:0]                 wait_slots,
+    output logic [ NUM_LIMITS-1:0]                 ok
 );
 
   // ok[s] is wait_slots <= s, and the optional last bit is wait_slots <= SOON_SLOTS
@@ -37,6 +39,7 @@ module thb_timing_counter
   // the last wait is one cycle above the reset wait, so that the first cycle shows RESET_WAIT
   localparam logic [WIDTH-1:0] RESET_LAST = (RESET_WAIT == 0) ? '0 : WIDTH'(RESET_WAIT + NUM_SLOTS);
 
+  logic [      WIDTH-1:0]                 wait_last;
   logic [NUM_OPTIONS-1:0]                 hit_q;
   logic [ NUM_LIMITS-1:0]                 idle_ok_q;
   logic [NUM_OPTIONS-1:0][NUM_LIMITS-1:0] option_ok_q;
@@ -44,7 +47,6 @@ module thb_timing_counter
   logic [NUM_OPTIONS-1:0][     WIDTH-1:0] option_next;
   logic [NUM_OPTIONS-1:0][NUM_LIMITS-1:0] option_ok;
   logic [ NUM_LIMITS-1:0]                 step_ok;
-  logic [NUM_OPTIONS-1:0][NUM_LIMITS-1:0] option_in_time;
 
   // The hits of the last cycle are registered and select the wait and the ok bits only now, so
   // the issue path ends at a flop. Each option is formed from the last wait and the option of the
@@ -60,29 +62,24 @@ module thb_timing_counter
   end
 
   // ok bits, chosen by the hits of the last cycle
-  // An option whose wait is fixed by the timing registers has its limit compares here, and an
-  // option that depends on the bank state has its ok bits registered with the hit.
   always_comb begin
-    for (int i = 0; i < NUM_OPTIONS; i++) begin
-      for (int k = 0; k < NUM_LIMITS; k++) begin
-        option_in_time[i][k] = HELD_OK[i] ? option_ok_q[i][k]
-                             : idle_ok_q[k] && (option_wait_last[i] <= limit(k));
-      end
-    end
     ok = (hit_q == '0) ? idle_ok_q : '0;
     for (int i = 0; i < NUM_OPTIONS; i++) begin
-      ok = ok | (option_in_time[i] & {NUM_LIMITS{hit_q[i]}});
+      ok = ok | (option_ok_q[i] & {NUM_LIMITS{hit_q[i]}});
     end
   end
 
   // ok bits of the next cycle
+  // The caller gives the limit compares of an option that it can form faster than the counter.
   always_comb begin
     for (int k = 0; k < NUM_LIMITS; k++) begin
       step_ok[k] = wait_slots <= limit(k) + WIDTH'(NUM_SLOTS);
     end
     for (int i = 0; i < NUM_OPTIONS; i++) begin
       for (int k = 0; k < NUM_LIMITS; k++) begin
-        option_ok[i][k] = HELD_OK[i] && step_ok[k] && (option_wait[i] <= limit(k));
+        logic fits;
+        fits = GIVEN_FITS[i] ? option_fits[i][k] : option_wait[i] <= limit(k);
+        option_ok[i][k] = step_ok[k] && fits;
       end
     end
   end
@@ -113,6 +110,14 @@ module thb_timing_counter
     a_until :
     assert property (@(posedge clk) disable iff (!rst_n)
         option_until_last[i] == option_wait_last[i] + WIDTH'(NUM_SLOTS));
+
+    for (genvar k = 0; k < NUM_LIMITS; k++) begin : g_fits
+      a_fits :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !GIVEN_FITS[i] || (option_fits[i][k] == (option_wait[i] <= limit(
+          k
+      ))));
+    end
 
     a_option_last :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -69,11 +69,11 @@ module thb_timing_pc
       .clk              (clk),
       .rst_n            (rst_n),
       .option_wait      ({after_write_read, after_ccd}),
+      .option_fits      ('0),
       .option_wait_last ({after_write_read, after_ccd}),
       .option_until_last({until_write_read, until_ccd}),
       .option_hit       ({write_hit, read_hit}),
       .wait_slots       (read_wait),
-      .wait_last        (),
       .ok               (read_ok)
   );
 
@@ -87,11 +87,11 @@ module thb_timing_pc
       .clk              (clk),
       .rst_n            (rst_n),
       .option_wait      ({after_read_write, after_ccd}),
+      .option_fits      ('0),
       .option_wait_last ({after_read_write, after_ccd}),
       .option_until_last({until_read_write, until_ccd}),
       .option_hit       ({read_hit, write_hit}),
       .wait_slots       (write_wait),
-      .wait_last        (),
       .ok               (write_ok)
   );
 
@@ -105,11 +105,11 @@ module thb_timing_pc
       .clk              (clk),
       .rst_n            (rst_n),
       .option_wait      (after_rfc),
+      .option_fits      ('0),
       .option_wait_last (after_rfc),
       .option_until_last(until_rfc),
       .option_hit       (ref_hit),
       .wait_slots       (ref_wait),
-      .wait_last        (),
       .ok               (ref_ok)
   );
 

@@ -1,10 +1,12 @@
 // top: thb_timing_tb
 rtl/thb_pkg.sv
+rtl/thb_timing_delays.sv
 rtl/thb_timing_counter.sv
 rtl/thb_timing_faw.sv
 rtl/thb_timing_bank.sv
 rtl/thb_timing_pc.sv
-rtl/thb_timing_ref.sv
+dv/sva/thb_timing_ref.sv
+dv/sva/thb_timing_check.sv
 rtl/thb_timing_pairs.sv
 rtl/thb_timing.sv
 dv/unit/timing/thb_timing_model_pkg.sv

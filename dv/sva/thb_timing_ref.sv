@@ -1,4 +1,3 @@
-`ifndef SYNTHESIS
 // The reference reads its state records, the issue slots and rcfg only in part.
 // verilator lint_off UNUSEDSIGNAL
 module thb_timing_ref
@@ -377,4 +376,3 @@ module thb_timing_ref
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL
-`endif
