@@ -239,24 +239,41 @@ for tFAW and the refresh times, and per channel the row bus, the power state,
 the power-state exits and tMRD. Its state changes only through the commands
 that the command path reports as issued.
 
-Legality is made fast by precomputation. In each cycle, every counter computes
-its legal-in-slot-0 and legal-in-slot-1 bits for the next cycle, once assuming
-that nothing issues and once for each command that can issue, and registers
-them. The issued commands select among them late. A candidate's legality in the
-current cycle is then a few multiplexed flop bits and an AND.
+Legality is made fast by precomputation. Every counter forms, in each cycle,
+its next wait and its legal-in-slot-0 and legal-in-slot-1 bits once for the
+case that nothing reaches it and once for each command that can, and registers
+the ok bits of every case together with the decoded issue of the cycle. The
+registered issue selects the wait and the ok bits in the following cycle, so the
+issue never passes through counter arithmetic. A candidate's legality is then a
+bank select of multiplexed flop bits and an AND, and the open-row compare of a
+column candidate runs beside the select.
+
+The path from a candidate register into the timing engine is therefore the
+candidate's legality, the packer, the issue multiplexer of the packer and the
+issue decode. It ends at the registered issue of each counter, at the open flag
+and open row of each bank, at the tFAW window of each pseudo-channel and at the
+power state. The counter arithmetic lies between the engine's own registers.
 
 A PRE is legal once both the tRAS counter and the column-to-PRE counter of its
 bank allow it, and the earliest PRE is the later of the two. An RDA or WRA
 precharges at the latest of these two and its own tRTP or write recovery, and
-tRP runs from there. The three waits are compared directly and the tRP sums are
-formed beside the compares, so no separate earliest-PRE counter sits behind the
-issue decode.
+tRP runs from there. The later of the two waits plus tRP, and for each slot
+whether the command's own wait comes last, are registered in every cycle, so
+the tRP counter takes this option from flops when it selects it. Its ok bits
+compare the two waits with the limit less tRP, which keeps the adder out of the
+counter loop.
 
-The delays derived from the timing registers are registered in two stages.
-The engine therefore refuses every command in the first two cycles after
-reset, while these registers load. A change of a timing register, which is
-allowed only while the controller is disabled, takes effect two cycles after
-the APB write.
+The delays derived from the timing registers are registered in two stages
+(``thb_timing_delays``). The engine therefore refuses every command in the
+first two cycles after reset, while these registers load. A change of a timing
+register, which is allowed only while the controller is disabled, takes effect
+two cycles after the APB write. A counter selects its option a cycle after the
+issue and takes the option's delay at that time, which is the same value
+because no command issues while the delays change.
+
+The timing reference (``dv/sva/thb_timing_ref.sv``) keeps absolute earliest
+slots for every rule and is simulation only. It is bound to every timing engine
+by ``thb_timing_check``, which compares each counter and each answer with it.
 
 Command and data path
 ---------------------

@@ -28,6 +28,7 @@ rtl/thb_sched_cross.sv
 rtl/thb_sched_queue.sv
 rtl/thb_timing.sv
 rtl/thb_timing_bank.sv
+rtl/thb_timing_channel.sv
 rtl/thb_timing_counter.sv
 rtl/thb_timing_delays.sv
 rtl/thb_timing_faw.sv

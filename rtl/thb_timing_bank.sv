@@ -120,46 +120,58 @@ module thb_timing_bank
   // own tRTP or write recovery, and tRP runs from there. The column-to-PRE wait includes the write
   // recovery of an earlier WR, which can still be running when an RDA issues after tWTR. The tRP
   // counter selects its option a cycle after the hit, so the terms of the option are registered
-  // in every cycle: the later of tRAS and column-to-PRE plus tRP, and whether the command's own
-  // wait comes last.
-  logic [    WIDTH-1:0] auto_after;
-  logic [    WIDTH-1:0] auto_until;
+  // in every cycle. Each wait plus tRP is registered apart from the compare, which keeps the
+  // adders beside the compare rather than behind it.
+  logic                 ras_later;
   logic [NUM_SLOTS-1:0] rda_own;
   logic [NUM_SLOTS-1:0] wra_own;
-  logic [    WIDTH-1:0] auto_after_q;
-  logic [    WIDTH-1:0] auto_until_q;
+  logic                 ras_later_q;
   logic [NUM_SLOTS-1:0] rda_own_q;
   logic [NUM_SLOTS-1:0] wra_own_q;
+  logic [    WIDTH-1:0] ras_rp_q;
+  logic [    WIDTH-1:0] ras_rp_until_q;
+  logic [    WIDTH-1:0] column_rp_q;
+  logic [    WIDTH-1:0] column_rp_until_q;
+  logic [    WIDTH-1:0] later_rp;
+  logic [    WIDTH-1:0] later_rp_until;
 
-  assign pre_ok = ras_ok & column_pre_ok;
-  assign auto_after = (ras_wait > column_pre_wait) ? ras_wait + trp_minus_two
-                    : column_pre_wait + trp_minus_two;
-  assign auto_until = (ras_wait > column_pre_wait) ? ras_wait + trp : column_pre_wait + trp;
+  assign pre_ok    = ras_ok & column_pre_ok;
+  assign ras_later = ras_wait > column_pre_wait;
 
   always_comb begin
+    later_rp       = ras_later_q ? ras_rp_q : column_rp_q;
+    later_rp_until = ras_later_q ? ras_rp_until_q : column_rp_until_q;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      rda_own[s]        = (ras_wait <= until_rtp[s]) && (column_pre_wait <= until_rtp[s]);
-      wra_own[s]        = (ras_wait <= until_write[s]) && (column_pre_wait <= until_write[s]);
-      after_rda[s]      = rda_own[s] ? after_rtp_rp[s] : auto_after;
-      after_wra[s]      = wra_own[s] ? after_write_rp[s] : auto_after;
-      after_rda_last[s] = rda_own_q[s] ? after_rtp_rp[s] : auto_after_q;
-      after_wra_last[s] = wra_own_q[s] ? after_write_rp[s] : auto_after_q;
-      until_rda_last[s] = rda_own_q[s] ? until_rtp_rp[s] : auto_until_q;
-      until_wra_last[s] = wra_own_q[s] ? until_write_rp[s] : auto_until_q;
+      rda_own[s] = (ras_wait <= until_rtp[s]) && (column_pre_wait <= until_rtp[s]);
+      wra_own[s] = (ras_wait <= until_write[s]) && (column_pre_wait <= until_write[s]);
+      after_rda[s]      = rda_own[s] ? after_rtp_rp[s] : ras_later ? ras_wait + trp_minus_two
+                        : column_pre_wait + trp_minus_two;
+      after_wra[s]      = wra_own[s] ? after_write_rp[s] : ras_later ? ras_wait + trp_minus_two
+                        : column_pre_wait + trp_minus_two;
+      after_rda_last[s] = rda_own_q[s] ? after_rtp_rp[s] : later_rp;
+      after_wra_last[s] = wra_own_q[s] ? after_write_rp[s] : later_rp;
+      until_rda_last[s] = rda_own_q[s] ? until_rtp_rp[s] : later_rp_until;
+      until_wra_last[s] = wra_own_q[s] ? until_write_rp[s] : later_rp_until;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      auto_after_q <= '0;
-      auto_until_q <= WIDTH'(NUM_SLOTS);
-      rda_own_q    <= '0;
-      wra_own_q    <= '0;
+      ras_later_q       <= 1'b0;
+      rda_own_q         <= '0;
+      wra_own_q         <= '0;
+      ras_rp_q          <= '0;
+      ras_rp_until_q    <= WIDTH'(NUM_SLOTS);
+      column_rp_q       <= '0;
+      column_rp_until_q <= WIDTH'(NUM_SLOTS);
     end else begin
-      auto_after_q <= auto_after;
-      auto_until_q <= auto_until;
-      rda_own_q    <= rda_own;
-      wra_own_q    <= wra_own;
+      ras_later_q       <= ras_later;
+      rda_own_q         <= rda_own;
+      wra_own_q         <= wra_own;
+      ras_rp_q          <= ras_wait + trp_minus_two;
+      ras_rp_until_q    <= ras_wait + trp;
+      column_rp_q       <= column_pre_wait + trp_minus_two;
+      column_rp_until_q <= column_pre_wait + trp;
     end
   end
 

@@ -34,13 +34,14 @@ prove: smtbmc --induction yices
 ~prove: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top thb_timing_formal thb_pkg.sv thb_timing_delays.sv thb_timing_counter.sv thb_timing_faw.sv thb_timing_pairs.sv thb_timing_bank.sv thb_timing_pc.sv thb_timing.sv thb_timing_monitor.sv thb_timing_formal.sv
+read_slang -D FORMAL -D SYNTHESIS --top thb_timing_formal thb_pkg.sv thb_timing_delays.sv thb_timing_counter.sv thb_timing_channel.sv thb_timing_faw.sv thb_timing_pairs.sv thb_timing_bank.sv thb_timing_pc.sv thb_timing.sv thb_timing_monitor.sv thb_timing_formal.sv
 prep -top thb_timing_formal
 
 [files]
 ../../rtl/thb_pkg.sv
 ../../rtl/thb_timing_delays.sv
 ../../rtl/thb_timing_counter.sv
+../../rtl/thb_timing_channel.sv
 ../../rtl/thb_timing_faw.sv
 ../../rtl/thb_timing_pairs.sv
 ../../rtl/thb_timing_bank.sv

@@ -2,6 +2,7 @@
 rtl/thb_pkg.sv
 rtl/thb_timing_delays.sv
 rtl/thb_timing_counter.sv
+rtl/thb_timing_channel.sv
 rtl/thb_timing_faw.sv
 rtl/thb_timing_bank.sv
 rtl/thb_timing_pc.sv
