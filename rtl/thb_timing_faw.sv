@@ -15,53 +15,61 @@ module thb_timing_faw
   localparam int unsigned INDEX_WIDTH = $clog2(WINDOW_ACTS);
 
   // The last four ACTs sit in a ring, each entry counting down to the slot at which its ACT leaves
-  // the window. An ACT overwrites the oldest entry alone, so the late ACT select drives one entry
-  // rather than shifting all four.
+  // the window. An ACT overwrites the oldest entry alone. As in the counters, the ACT hits are
+  // registered and update the ring a cycle later, with the ok bits of both outcomes registered
+  // beside them, so the issue path ends at a flop.
+  logic [WINDOW_ACTS-1:0][WIDTH-1:0] window_last;
   logic [WINDOW_ACTS-1:0][WIDTH-1:0] window;
-  logic [WINDOW_ACTS-1:0][WIDTH-1:0] step;
-  logic [WINDOW_ACTS-1:0][WIDTH-1:0] window_next;
+  logic [INDEX_WIDTH-1:0]            oldest_last;
   logic [INDEX_WIDTH-1:0]            oldest;
   logic [INDEX_WIDTH-1:0]            second;
+  logic [  NUM_SLOTS-1:0]            act_hit_q;
   logic [  NUM_SLOTS-1:0]            idle_ok;
   logic [  NUM_SLOTS-1:0]            shift_ok;
-  logic [  NUM_SLOTS-1:0]            ok_next;
+  logic [  NUM_SLOTS-1:0]            idle_ok_q;
+  logic [  NUM_SLOTS-1:0]            shift_ok_q;
   logic [      WIDTH-1:0]            newest;
   logic                              act;
 
+  // the ring after the ACT of the last cycle
+  always_comb begin
+    act    = act_hit_q != '0;
+    newest = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      newest = newest | (after_faw[s] & {WIDTH{act_hit_q[s]}});
+    end
+    for (int i = 0; i < WINDOW_ACTS; i++) begin
+      logic [WIDTH-1:0] step;
+      step      = (window_last[i] > WIDTH'(NUM_SLOTS)) ? window_last[i] - WIDTH'(NUM_SLOTS) : '0;
+      window[i] = (act && (oldest_last == INDEX_WIDTH'(i))) ? newest : step;
+    end
+    oldest = act ? oldest_last + 1'b1 : oldest_last;
+    ok     = act ? shift_ok_q : idle_ok_q;
+  end
+
+  // ok bits of the next cycle, without and with an ACT
   assign second = oldest + 1'b1;
 
   always_comb begin
-    for (int i = 0; i < WINDOW_ACTS; i++) begin
-      step[i] = (window[i] > WIDTH'(NUM_SLOTS)) ? window[i] - WIDTH'(NUM_SLOTS) : '0;
-    end
     for (int s = 0; s < NUM_SLOTS; s++) begin
       idle_ok[s]  = window[oldest] <= WIDTH'(s + NUM_SLOTS);
       shift_ok[s] = window[second] <= WIDTH'(s + NUM_SLOTS);
     end
   end
 
-  // late select
-  always_comb begin
-    act    = act_hit != '0;
-    newest = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      newest = newest | (after_faw[s] & {WIDTH{act_hit[s]}});
-    end
-    for (int i = 0; i < WINDOW_ACTS; i++) begin
-      window_next[i] = (act && (oldest == INDEX_WIDTH'(i))) ? newest : step[i];
-    end
-    ok_next = act ? shift_ok : idle_ok;
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window <= '0;
-      oldest <= '0;
-      ok     <= '1;
+      window_last <= '0;
+      oldest_last <= '0;
+      act_hit_q   <= '0;
+      idle_ok_q   <= '1;
+      shift_ok_q  <= '1;
     end else begin
-      window <= window_next;
-      oldest <= act ? second : oldest;
-      ok     <= ok_next;
+      window_last <= window;
+      oldest_last <= oldest;
+      act_hit_q   <= act_hit;
+      idle_ok_q   <= idle_ok;
+      shift_ok_q  <= shift_ok;
     end
   end
 
