@@ -125,16 +125,22 @@ The depth that the timing table needs is 10 cycles, which ``timing_deep``
 runs, and ``timing_prove`` extends it to a k-induction at k = 10. Neither
 finishes within the time limit, so the default task ``timing_bmc`` stops at 7
 cycles. After the two cycles in which the engine loads its delays, that leaves
-10 slots of commands, one tFAW window and every rule of up to 8 slots. The longest rule in the table at formal size is a WRA
-followed by its auto-precharge and then tRP, at most WL + 2 + tWR + tRP = 14
-slots (7 cycles). The engine derives its delays from the registers in two
-registered stages, so a window of 7 + 2 cycles and one more for the check
-covers every state in which a past command can still matter. A window of 10
-cycles also spans two tFAW windows of 8 slots, so the bounded run holds every
-timing window at formal size. For the induction, the states that a window does
-not forget (open banks, open rows and the power state) are checked against the
-table in every cycle, and so is the range of every age, so that the step can
-assume them.
+10 slots of commands, one tFAW window and every rule of up to 8 slots. The
+longest rule in the table at formal size is a WRA followed by its
+auto-precharge and then tRP, at most WL + 2 + tWR + tRP = 14 slots (7 cycles).
+The engine derives its delays from the registers in two registered stages, so
+a window of 7 + 2 cycles and one more for the check covers every state in which
+a past command can still matter. A window of 10 cycles also spans two tFAW
+windows of 8 slots, so the bounded run holds every timing window at formal
+size. For the induction, the states that a window does not forget (open banks,
+open rows and the power state) are checked against the table in every cycle,
+and so is the range of every age, so that the step can assume them. The
+engine's counters and ok bits are not yet tied to the table as invariants, and
+without them the induction step does not close.
+
+The engine selects each counter's option a cycle after the issue, from
+registered hits. The harness drives the engine through its ports only, so the
+timing tasks cover the registered hits and the late select of every counter.
 
 The refresh proof is a k-induction at k = 20 cycles. The debt of a unit rises
 only at the tick of its interval counter, which restarts the counter, so an
