@@ -268,8 +268,9 @@ The delays derived from the timing registers are registered in two stages
 first two cycles after reset, while these registers load. A change of a timing
 register, which is allowed only while the controller is disabled, takes effect
 two cycles after the APB write. A counter selects its option a cycle after the
-issue and takes the option's delay at that time, which is the same value
-because no command issues while the delays change.
+issue and takes the option's delay at that time. The two values differ only
+when a timing register changes next to a command, and the interface
+specification leaves the timing of commands around such a change undefined.
 
 The timing reference (``dv/sva/thb_timing_ref.sv``) keeps absolute earliest
 slots for every rule and is simulation only. It is bound to every timing engine
