@@ -6,11 +6,11 @@ with the change that fixed it and the tests or runs that cover it. Rows DR-11
 to DR-14 settle cases that the architecture left open, and rows DR-15 to DR-18
 come from the Murphi models, whose counterexamples are described in the
 interface specification, section Model checking. Rows DR-19 to DR-26 come from
-the review of this revision's changes (the exact age cap, twelve staging lines,
-withdrawn pull-ins, the bus turns and the response time) and are open: they were
-found after the RTL of the revision was built, and no fix or test exists yet.
-Rows DR-27 to DR-30 come from a second review of the changed rules, made on the
-documents alone, and are open in the same way.
+the review of the exact age cap, the twelve staging lines, the withdrawn
+pull-ins, the bus turns and the response time, made after the RTL of those
+changes was built. Each was built as a directed test and run, and the row gives
+the outcome. Rows DR-27 to DR-30 come from a second review of the changed rules,
+made on the documents alone.
 Test names are top-level tests of the testbench unless the row says otherwise.
 
 .. list-table::
