@@ -47,11 +47,11 @@ function void sample_responses(longint now);
       if (longint'(burst.t_request) != now || burst.beats_seen != 0) continue;
       owed = 0;
       foreach (read_active[i]) owed += int'(read_active[i].burst.len) + 1 - read_active[i].seen;
-      record.burst = burst;
-      record.beats = owed + int'(burst.len) + 1;
-      record.start = now;
+      record.burst  = burst;
+      record.beats  = owed + int'(burst.len) + 1;
+      record.start  = now;
       record.finish = -1;
-      record.seen = 0;
+      record.seen   = 0;
       read_active.push_back(record);
     end
   end
@@ -78,11 +78,11 @@ function void sample_responses(longint now);
       if (writes_waiting_seen[i] == w_head_seen) break;
       owed += int'(writes_waiting_seen[i].len) + 1;
     end
-    record.burst = w_head_seen;
-    record.beats = owed + int'(w_head_seen.len) + 1;
-    record.start = now;
+    record.burst  = w_head_seen;
+    record.beats  = owed + int'(w_head_seen.len) + 1;
+    record.start  = now;
     record.finish = -1;
-    record.seen = 0;
+    record.seen   = 0;
     write_active.push_back(record);
   end
   w_head_seen = (w_queue.size() != 0) ? w_queue[0] : null;
@@ -137,7 +137,9 @@ function int read_line_delay();
   foreach (read_lines[i]) begin
     longint arrival;
     if (read_lines[i].last_slot < 0) continue;
-    if (finish.exists(read_lines[i].burst) && read_lines[i].last_slot / 2 > finish[read_lines[i].burst])
+    if (finish.exists(
+            read_lines[i].burst
+        ) && read_lines[i].last_slot / 2 > finish[read_lines[i].burst])
       continue;
     arrival = (read_lines[i].last_slot + timing.rl + 1) / 2 + 3;
     if (arrival - longint'(read_lines[i].burst.t_request) - 2 > delay) begin
@@ -146,9 +148,15 @@ function int read_line_delay();
     end
   end
   if (worst_line != null)
-    $display("longest read line: line %h of PC%0d bank %0d row %0d, AR cycle %0d, first RD cycle %0d",
-             worst_line.line, worst_line.location.pc, worst_line.location.bank,
-             worst_line.location.row, worst_line.burst.t_request, worst_line.first_slot / 2);
+    $display(
+        "longest read line: line %h of PC%0d bank %0d row %0d, AR cycle %0d, first RD cycle %0d",
+        worst_line.line,
+        worst_line.location.pc,
+        worst_line.location.bank,
+        worst_line.location.row,
+        worst_line.burst.t_request,
+        worst_line.first_slot / 2
+    );
   return delay;
 endfunction
 
@@ -178,7 +186,7 @@ task check_response_times(string what, bit check_writes = 1'b1);
     bound = 13 + delay + 4 * read_finished[i].beats;
     if (taken > longest_read) longest_read = taken;
     if (taken - bound > worst_read) begin
-      worst_read = taken - bound;
+      worst_read  = taken - bound;
       worst_index = i;
     end
     if (taken > bound) begin
@@ -186,8 +194,15 @@ task check_response_times(string what, bit check_writes = 1'b1);
       if (late_reads <= 4)
         $display(
             "%s: read ID %0h addr %h, AR cycle %0d, last R beat %0d cycles later, bound %0d (D %0d, n %0d)",
-            what, read_finished[i].burst.id, read_finished[i].burst.addr, read_finished[i].start,
-            taken, bound, delay, read_finished[i].beats);
+            what,
+            read_finished[i].burst.id,
+            read_finished[i].burst.addr,
+            read_finished[i].start,
+            taken,
+            bound,
+            delay,
+            read_finished[i].beats
+        );
     end
   end
   if (check_writes) begin
@@ -202,27 +217,38 @@ task check_response_times(string what, bit check_writes = 1'b1);
         if (late_writes <= 4)
           $display(
               "%s: write ID %0h addr %h, last W cycle %0d, B %0d cycles later, bound %0d (n %0d)",
-              what, write_finished[i].burst.id, write_finished[i].burst.addr,
-              write_finished[i].start, taken, bound, write_finished[i].beats);
+              what,
+              write_finished[i].burst.id,
+              write_finished[i].burst.addr,
+              write_finished[i].start,
+              taken,
+              bound,
+              write_finished[i].beats
+          );
       end
     end
   end
   if (worst_index >= 0)
-    $display("%s: closest read to the bound: ID %0h addr %h, AR cycle %0d, last R beat %0d cycles later, n %0d",
-             what, read_finished[worst_index].burst.id, read_finished[worst_index].burst.addr,
-             read_finished[worst_index].start,
-             read_finished[worst_index].finish - read_finished[worst_index].start,
-             read_finished[worst_index].beats);
+    $display(
+        "%s: closest read to the bound: ID %0h addr %h, AR cycle %0d, last R beat %0d cycles later, n %0d",
+        what,
+        read_finished[worst_index].burst.id,
+        read_finished[worst_index].burst.addr,
+        read_finished[worst_index].start,
+        read_finished[worst_index].finish - read_finished[worst_index].start,
+        read_finished[worst_index].beats
+    );
   $display(
       "%s: %0d read bursts and %0d writes timed, D %0d cycles, longest read %0d cycles, worst margin %0d and %0d cycles, %0d and %0d late",
-      what, read_finished.size(), write_finished.size(), delay, longest_read, -worst_read, -worst_write,
-      late_reads, late_writes);
+      what, read_finished.size(), write_finished.size(), delay, longest_read, -worst_read,
+      -worst_write, late_reads, late_writes);
   expect_true(read_finished.size() > 0, $sformatf("%s: no read response was timed", what));
   expect_true(!check_writes || write_finished.size() > 0, $sformatf(
               "%s: no write response was timed", what));
-  expect_true(read_active.size() == 0 && (!check_writes || write_active.size() == 0), $sformatf(
-              "%s: %0d reads and %0d writes never completed", what, read_active.size(),
-              write_active.size()));
+  expect_true(
+      read_active.size() == 0 && (!check_writes || write_active.size() == 0), $sformatf(
+      "%s: %0d reads and %0d writes never completed", what, read_active.size(), write_active.size()
+      ));
   expect_true(late_reads == 0, $sformatf(
               "%s: %0d read bursts past the response-time bound", what, late_reads));
   expect_true(late_writes == 0, $sformatf(
@@ -279,14 +305,18 @@ task aged_first_command(tb_line_request request, longint entry, string what, bit
     else refreshes++;
   end
   first_cycle = request.first_slot / 2;
-  bound = start + age_cap_bound(request.is_write) + (refreshes * refresh_close_bound(per_bank) +
-      own_bank * (refresh_close_bound(per_bank) - timing.trrefd + timing.trfcsb) + 1) / 2;
+  bound = start + age_cap_bound(request.is_write) +
+      (refreshes * refresh_close_bound(per_bank) +
+       own_bank * (refresh_close_bound(per_bank) - timing.trrefd + timing.trfcsb) + 1) / 2;
   $display(
       "%s: entered cycle %0d, aged %0d, older requests done %0d, first column command in cycle %0d, %0d refreshes and %0d to its bank on the way, bound cycle %0d",
       what, entry, aged, settled, first_cycle, refreshes, own_bank, bound);
   expect_true(first_cycle <= bound, $sformatf(
-              "%s: first column command in cycle %0d, %0d cycles past the age cap bound", what,
-              first_cycle, first_cycle - bound));
+              "%s: first column command in cycle %0d, %0d cycles past the age cap bound",
+              what,
+              first_cycle,
+              first_cycle - bound
+              ));
 endtask
 
 // the line request of a burst that has just been accepted
@@ -296,7 +326,8 @@ function tb_line_request request_of(tb_burst burst);
   location = decode_line(longint'(burst.addr) >> LINE_OFFSET_WIDTH);
   pc = location.pc;
   if (burst.is_write) begin
-    foreach (order.writes[pc][i]) if (order.writes[pc][i].burst == burst) return order.writes[pc][i];
+    foreach (order.writes[pc][i])
+    if (order.writes[pc][i].burst == burst) return order.writes[pc][i];
   end else begin
     foreach (order.reads[pc][i]) if (order.reads[pc][i].burst == burst) return order.reads[pc][i];
   end
@@ -370,8 +401,18 @@ task test_dr20_owner_under_hits();
       int n;
       n = 0;
       while (!stream_done) begin
-        send_read(make_burst(1'b0, 8 + n % 8, line_address(1'b0, bank, 100, $urandom_range(0, 15)
-                             ) + 32 * $urandom_range(0, 1), 0, 5, BURST_INCR));
+        send_read(make_burst(
+                  1'b0,
+                  8 + n % 8,
+                  line_address(
+                      1'b0, bank, 100, $urandom_range(0, 15)
+                  ) + 32 * $urandom_range(
+                      0, 1
+                  ),
+                  0,
+                  5,
+                  BURST_INCR
+                  ));
         n++;
         while (ar_queue.size() > 1) @(posedge vif.clk);
       end
@@ -445,9 +486,10 @@ task test_dr21_lone_aged_write();
       // both were aged and waiting at once
       expect_true(write_burst.last_column_slot / 2 >= longint'(write_burst.t_request) + 1 + age_cap,
                   "the lone write issued before it was aged, so the case was not built");
-      expect_true(aged_read != null && write_burst.last_column_slot / 2 >=
+      expect_true(
+          aged_read != null && write_burst.last_column_slot / 2 >=
                   longint'(read_burst.t_request) + 2 + age_cap,
-                  "the lone write issued before the read was aged, so the case was not built");
+          "the lone write issued before the read was aged, so the case was not built");
       repeat (100) @(posedge vif.clk);
       stream_done = 1'b1;
     end
@@ -469,7 +511,7 @@ task test_dr22_rob_behind_bypass();
   initialize();
   order.start(age_cap, 1'b0);
   for (int pc = 0; pc < NUM_PC; pc++)
-  for (int bank = 0; bank < 4; bank++) read_line(line_address(1'(pc), bank, 10, 0), 1);
+    for (int bank = 0; bank < 4; bank++) read_line(line_address(1'(pc), bank, 10, 0), 1);
   wait_idle(4000, "row opening reads");
   start_response_watch();
   for (int i = 0; i < 4000; i++) begin
@@ -527,8 +569,18 @@ task refsb_own_bank(int refresh_cycles, int aged_offset);
       int n;
       n = 0;
       while (!stream_done) begin
-        send_read(make_burst(1'b0, (n % 4 == 3) ? 3 : 0, line_address(1'b0, bank, 100, $urandom_range(
-                             0, 15)) + 32 * $urandom_range(0, 1), 0, 5, BURST_INCR));
+        send_read(make_burst(
+                  1'b0,
+                  (n % 4 == 3) ? 3 : 0,
+                  line_address(
+                      1'b0, bank, 100, $urandom_range(0, 15)
+                  ) + 32 * $urandom_range(
+                      0, 1
+                  ),
+                  0,
+                  5,
+                  BURST_INCR
+                  ));
         n++;
         while (ar_queue.size() > 1) @(posedge vif.clk);
       end
@@ -536,7 +588,7 @@ task refsb_own_bank(int refresh_cycles, int aged_offset);
     begin
       // wait for the round to come down to the stream's bank
       waited = 0;
-      owed = 0;
+      owed   = 0;
       while (waited < 8000) begin
         owed = 0;
         for (int b = 0; b < num_banks; b++) if (!rules.refreshed_in_round[0][b]) owed++;
@@ -608,7 +660,7 @@ task hit_read_at_rise(longint unsigned address, int bank, int row, int offset, s
   int budget;
   bit hit;
   budget = (timing.rl + 1) / 2 + 10;
-  rise = longint'(cycle) + cycles_to_rise(0);
+  rise   = longint'(cycle) + cycles_to_rise(0);
   wait_phase(0, offset, 2);
   accepted = ar_count;
   read_line(address, 2);
@@ -631,7 +683,11 @@ task hit_read_at_rise(longint unsigned address, int bank, int row, int offset, s
     if (from_rise >= -2 && from_rise <= 2) pull_in_met++;
     expect_true(latency <= budget, $sformatf(
                 "%s: read hitting an open row, AR %0d cycles from the debt rise: first RVALID after %0d cycles, target %0d",
-                mode, from_rise, latency, budget));
+                mode,
+                from_rise,
+                latency,
+                budget
+                ));
   end
   wait_idle(4000, "read at the pull-in");
 endtask
@@ -678,7 +734,7 @@ task test_dr24_pull_in_at_hit();
     read_line(address, 1);
     wait_idle(4000, "row opening read");
     waited = 0;
-    owed = 0;
+    owed   = 0;
     while (waited < 8000) begin
       owed = 0;
       for (int b = 0; b < num_banks; b++) if (!rules.refreshed_in_round[0][b]) owed++;
@@ -695,7 +751,8 @@ task test_dr24_pull_in_at_hit();
       pull_in_measured, pull_in_met, pull_in_worst);
   expect_true(pull_in_met >= 6, $sformatf(
               "only %0d reads hit an open row with no refresh due within 2 cycles of a debt rise",
-              pull_in_met));
+              pull_in_met
+              ));
 endtask
 
 // DR-25: ACT-bound traffic of both PCs under open paging, so scheduler PREs compete with the
@@ -726,13 +783,35 @@ task test_dr25_pre_in_act_slot();
     begin
       fork
         for (int i = 0; i < 3000; i++) begin
-          read_line(line_address(1'($urandom_range(0, 1)), $urandom_range(0, num_banks - 1),
-                                 $urandom_range(0, 63), $urandom_range(0, 15)), i % 4);
+          read_line(line_address(
+                    1'($urandom_range(
+                        0, 1
+                    )),
+                    $urandom_range(
+                        0, num_banks - 1
+                    ),
+                    $urandom_range(
+                        0, 63
+                    ),
+                    $urandom_range(
+                        0, 15)
+                    ), i % 4);
           while (ar_queue.size() > 4) @(posedge vif.clk);
         end
         for (int i = 0; i < 3000; i++) begin
-          write_line(line_address(1'($urandom_range(0, 1)), $urandom_range(0, num_banks - 1),
-                                  64 + $urandom_range(0, 63), $urandom_range(0, 15)), 4 + i % 4);
+          write_line(line_address(
+                     1'($urandom_range(
+                         0, 1
+                     )),
+                     $urandom_range(
+                         0, num_banks - 1
+                     ),
+                     64 + $urandom_range(
+                         0, 63
+                     ),
+                     $urandom_range(
+                         0, 15)
+                     ), 4 + i % 4);
           while (aw_queue.size() > 4) @(posedge vif.clk);
         end
       join
@@ -741,13 +820,35 @@ task test_dr25_pre_in_act_slot();
       // four banks a PC, so nearly every request needs a PRE before its ACT
       fork
         for (int i = 0; i < 2000; i++) begin
-          read_line(line_address(1'($urandom_range(0, 1)), $urandom_range(0, 3),
-                                 $urandom_range(0, 255), $urandom_range(0, 15)), i % 4);
+          read_line(line_address(
+                    1'($urandom_range(
+                        0, 1
+                    )),
+                    $urandom_range(
+                        0, 3
+                    ),
+                    $urandom_range(
+                        0, 255
+                    ),
+                    $urandom_range(
+                        0, 15)
+                    ), i % 4);
           while (ar_queue.size() > 4) @(posedge vif.clk);
         end
         for (int i = 0; i < 2000; i++) begin
-          write_line(line_address(1'($urandom_range(0, 1)), $urandom_range(0, 3),
-                                  256 + $urandom_range(0, 255), $urandom_range(0, 15)), 4 + i % 4);
+          write_line(line_address(
+                     1'($urandom_range(
+                         0, 1
+                     )),
+                     $urandom_range(
+                         0, 3
+                     ),
+                     256 + $urandom_range(
+                         0, 255
+                     ),
+                     $urandom_range(
+                         0, 15)
+                     ), 4 + i % 4);
           while (aw_queue.size() > 4) @(posedge vif.clk);
         end
       join
@@ -760,7 +861,8 @@ task test_dr25_pre_in_act_slot();
       order.turns[0].cycles_held, order.turns[0].longest_run, order.turns[0].worst, pre_count);
   expect_true(order.turns[0].cycles_held >= 1000, $sformatf(
               "both PCs offered allowed ACTs in only %0d cycles, the case needs 1000 or more",
-              order.turns[0].cycles_held));
+              order.turns[0].cycles_held
+              ));
   expect_true(pre_count >= 1000, $sformatf("only %0d scheduler PREs", pre_count));
   check_device_image();
 endtask
@@ -805,16 +907,16 @@ task test_review_stress();
 
   // every line starts written, so ECC reads have known data
   for (int pc = 0; pc < NUM_PC; pc++)
-  for (int b = 0; b < 2; b++)
-  for (int row = 0; row < 3; row++)
-  for (int col = 0; col < 16; col++) write_line(stress_line(banks, 1'(pc), b, row, col), 1);
+    for (int b = 0; b < 2; b++)
+      for (int row = 0; row < 3; row++)
+        for (int col = 0; col < 16; col++) write_line(stress_line(banks, 1'(pc), b, row, col), 1);
   wait_idle(40000, "stress prefill");
   settle_writes();
   order.start(age_cap, 1'b0, 1'b0);
   start_response_watch();
 
   temp_changes = 0;
-  operations = 3000;
+  operations   = 3000;
   for (int i = 0; i < operations; i++) begin
     int kind;
     bit pc;
@@ -831,12 +933,25 @@ task test_review_stress();
       col = $urandom_range(0, 5);
       // Reads are full lines. A forwarded read stays with the order monitor until its burst
       // completes, and a younger single-atom read of its line would be counted against it.
-      send_read(make_burst(1'b0, $urandom_range(0, 7), stress_line(banks, pc, b, row, col),
-                           $urandom_range(0, 3), 6, BURST_INCR));
+      send_read(make_burst(
+                1'b0,
+                $urandom_range(
+                    0, 7
+                ),
+                stress_line(
+                    banks, pc, b, row, col
+                ),
+                $urandom_range(
+                    0, 3
+                ),
+                6,
+                BURST_INCR
+                ));
     end else if (kind < 65) begin
       col = $urandom_range(0, 7);
-      send_write(make_burst(1'b1, $urandom_range(0, 7), stress_line(banks, pc, b, row, col), 0, 6,
-                            BURST_INCR));
+      send_write(make_burst(
+                 1'b1, $urandom_range(0, 7), stress_line(banks, pc, b, row, col), 0, 6, BURST_INCR
+                 ));
     end else if (kind < 95) begin
       col = $urandom_range(8, 15);
       if ($urandom_range(0, 1)) begin
@@ -846,8 +961,20 @@ task test_review_stress();
       end else begin
         int offset;
         offset = $urandom_range(0, 7);
-        burst = make_burst(1'b1, $urandom_range(0, 7), stress_line(banks, pc, b, row, col) +
-                           8 * offset, $urandom_range(0, 7 - offset), 3, BURST_INCR);
+        burst = make_burst(
+            1'b1,
+            $urandom_range(
+                0, 7
+            ),
+            stress_line(
+                banks, pc, b, row, col
+            ) + 8 * offset,
+            $urandom_range(
+                0, 7 - offset
+            ),
+            3,
+            BURST_INCR
+        );
         burst.fill(1'($urandom_range(0, 1)));
       end
       send_write(burst);
@@ -859,7 +986,7 @@ task test_review_stress();
     // the write queues never fill, so each request is taken when it is offered
     while (ar_queue.size() > 4 || order.writes[0].size() + order.writes[1].size() + 4 * aw_queue.size()
            > queue_depth - 8)
-      @(posedge vif.clk);
+    @(posedge vif.clk);
     repeat ($urandom_range(0, 2)) @(posedge vif.clk);
   end
   wait_idle(60000, "stress traffic");
@@ -867,14 +994,15 @@ task test_review_stress();
 
   // the partially written lines, read back through the decoder
   for (int pc = 0; pc < NUM_PC; pc++)
-  for (int b = 0; b < 2; b++)
-  for (int row = 0; row < 3; row++)
-  send_read(make_burst(1'b0, 9, stress_line(banks, 1'(pc), b, row, 8), 7, 6, BURST_INCR));
+    for (int b = 0; b < 2; b++)
+      for (int row = 0; row < 3; row++)
+        send_read(make_burst(1'b0, 9, stress_line(banks, 1'(pc), b, row, 8), 7, 6, BURST_INCR));
   wait_idle(20000, "stress read back");
   check_response_times("stress");
-  $display("stress: %0d reads and %0d writes, %0d TEMP changes, %0d and %0d refreshes, debt reached %0d and %0d",
-           model.reads_done, model.writes_done, temp_changes, rules.refresh_commands[0],
-           rules.refresh_commands[1], rules.max_debt_seen[0], rules.max_debt_seen[1]);
+  $display(
+      "stress: %0d reads and %0d writes, %0d TEMP changes, %0d and %0d refreshes, debt reached %0d and %0d",
+      model.reads_done, model.writes_done, temp_changes, rules.refresh_commands[0],
+      rules.refresh_commands[1], rules.max_debt_seen[0], rules.max_debt_seen[1]);
   expect_true(rules.refresh_commands[0] > 0 && rules.refresh_commands[1] > 0,
               "no refresh during the stress run");
   check_device_image();
@@ -926,8 +1054,9 @@ task sre_wait_pass(int kind, string mode);
   entry_end = last_entry_command(done, sre);
   first_offset = int'(entry_end - done);
   last_offset = int'(sre - done);
-  $display("%s: last PREA, REF or REFSB of the entry %0d cycles and SRE %0d cycles after the wake read completed",
-           mode, first_offset, last_offset);
+  $display(
+      "%s: last PREA, REF or REFSB of the entry %0d cycles and SRE %0d cycles after the wake read completed",
+      mode, first_offset, last_offset);
   expect_true(sre > 0 && entry_end > 0 && sre > entry_end, {mode, ": no entry seen"});
 
   for (int offset = -1; offset <= last_offset - first_offset + 2; offset++) begin
@@ -972,8 +1101,8 @@ task sre_wait_pass(int kind, string mode);
     debt_ok = rules.debt[0] <= 0 && rules.debt[1] <= 0;
 
     // first RVALID for a read, first WR of the line for a write
-    column = -1;
-    waited = 0;
+    column  = -1;
+    waited  = 0;
     while (column < 0 && waited < 1000) begin
       if (kind == 0 && vif.r_valid === 1'b1) column = longint'(cycle);
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -992,19 +1121,21 @@ task sre_wait_pass(int kind, string mode);
     // handshake is in the wait when it follows the entry's last PREA, REF or REFSB and the SRE
     // had not been carried before it.
     entry_now = last_entry_command(done, column);
-    sre_now = first_row_event(ROW_SRE, done);
+    sre_now   = first_row_event(ROW_SRE, done);
     if (sre_now > column) sre_now = -1;
     limit = (kind == 0) ? 2 : 1;
     expect_true(sre_now < 0 || sre_now <= handshake + limit, $sformatf(
-                "%s: SRE %0d cycles after the handshake, while the request waited", what,
-                sre_now - handshake));
+                "%s: SRE %0d cycles after the handshake, while the request waited",
+                what,
+                sre_now - handshake
+                ));
     in_wait = entry_now > 0 && handshake > entry_now && (sre_now < 0 || sre_now >= handshake);
     latency = int'(column - handshake);
-    $display("%s: handshake %0d cycles after the last entry command, SRE %s, %0d cycles to %s, bound %0d%s",
-             what, handshake - entry_now, (sre_now >= 0) ? "carried" : "withdrawn", latency,
-             kind == 0 ? "the first RVALID" : "the WR", sre_wait_bound(kind, sre_now >= 0),
-             in_wait && debt_ok ? "" :
-             " (outside the wait, not bounded)");
+    $display(
+        "%s: handshake %0d cycles after the last entry command, SRE %s, %0d cycles to %s, bound %0d%s",
+        what, handshake - entry_now, (sre_now >= 0) ? "carried" : "withdrawn", latency,
+        kind == 0 ? "the first RVALID" : "the WR", sre_wait_bound(kind, sre_now >= 0),
+        in_wait && debt_ok ? "" : " (outside the wait, not bounded)");
     if (in_wait && debt_ok) begin
       sre_points_in_wait[kind]++;
       expect_true(latency <= sre_wait_bound(kind, sre_now >= 0), $sformatf(
@@ -1055,8 +1186,9 @@ task test_sre_wait_requests();
   sre_wait_run(1'b0, 1'b1);
   $display("requests in the SRE's wait: %0d reads, %0d full-line writes, %0d partial writes",
            sre_points_in_wait[0], sre_points_in_wait[1], sre_points_in_wait[2]);
-  expect_true(sre_points_in_wait[0] >= 4 && sre_points_in_wait[1] >= 4 && sre_points_in_wait[2] >= 2,
-              "too few requests fell in the SRE's wait");
+  expect_true(
+      sre_points_in_wait[0] >= 4 && sre_points_in_wait[1] >= 4 && sre_points_in_wait[2] >= 2,
+      "too few requests fell in the SRE's wait");
 endtask
 
 // DR-26: twelve younger writes hold every staging register of PC0 while an aged write R waits
@@ -1100,8 +1232,18 @@ task staging_holders_round(bit ecc);
       int n;
       n = 0;
       while (!stream_done) begin
-        send_read(make_burst(1'b0, (n % 4 == 3) ? 3 : 0, line_address(1'b0, 5, 50, $urandom_range(
-                             0, 15)) + 32 * $urandom_range(0, 1), 0, 5, BURST_INCR));
+        send_read(make_burst(
+                  1'b0,
+                  (n % 4 == 3) ? 3 : 0,
+                  line_address(
+                      1'b0, 5, 50, $urandom_range(0, 15)
+                  ) + 32 * $urandom_range(
+                      0, 1
+                  ),
+                  0,
+                  5,
+                  BURST_INCR
+                  ));
         n++;
         while (ar_queue.size() > 1) @(posedge vif.clk);
       end
@@ -1119,10 +1261,12 @@ task staging_holders_round(bit ecc);
       aged_handshake = longint'(cycle) - 1;
       aged = request_of(aged_burst);
       for (int i = 0; i < 12; i++) begin
-        if (ecc) holders.push_back(make_burst(1'b1, 4, line_address(1'b0, 5, 31 + i, 3) + 16, 0, 3,
-                                              BURST_INCR));
-        else holders.push_back(make_burst(1'b1, 4, line_address(1'b0, 5, 31 + i, 3), 0, 6,
-                                          BURST_INCR));
+        if (ecc)
+          holders.push_back(make_burst(
+                            1'b1, 4, line_address(1'b0, 5, 31 + i, 3) + 16, 0, 3, BURST_INCR));
+        else
+          holders.push_back(make_burst(1'b1, 4, line_address(1'b0, 5, 31 + i, 3), 0, 6, BURST_INCR
+                            ));
         send_write(holders[i]);
       end
       while (w_queue.size() != 0) @(negedge vif.clk);
