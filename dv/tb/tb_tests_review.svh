@@ -872,6 +872,25 @@ endtask
 // each PC, partial writes to the other half, refresh pull-ins in either refresh mode and TEMP
 // changes. Pending write lines stay below the queue depth, so the schedulers take every request
 // at once as the response-time bound assumes, and every response is timed against it.
+function bit read_lines_free(tb_burst burst);
+  foreach (ar_queue[k]) begin
+    for (int beat = 0; beat <= burst.len; beat++) begin
+      for (int other = 0; other <= ar_queue[k].len; other++)
+      if (longint'(ar_queue[k].beat_address(other)) >> LINE_OFFSET_WIDTH ==
+          longint'(burst.beat_address(beat)) >> LINE_OFFSET_WIDTH)
+        return 1'b0;
+    end
+  end
+  for (int beat = 0; beat <= burst.len; beat++) begin
+    longint unsigned line;
+    line = longint'(burst.beat_address(beat)) >> LINE_OFFSET_WIDTH;
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      foreach (order.reads[pc][i]) if (order.reads[pc][i].line == line) return 1'b0;
+    end
+  end
+  return 1'b1;
+endfunction
+
 function longint unsigned stress_line(int banks[2], bit pc, int bank_index, int row, int col);
   return line_address(pc, banks[bank_index], 40 + 7 * row, col);
 endfunction
@@ -931,22 +950,12 @@ task test_review_stress();
     if (kind < 40) begin
       // a burst of up to four lines alternates PCs, so it ends at most two columns further
       col = $urandom_range(0, 5);
-      // Reads are full lines. A forwarded read stays with the order monitor until its burst
-      // completes, and a younger single-atom read of its line would be counted against it.
-      send_read(make_burst(
-                1'b0,
-                $urandom_range(
-                    0, 7
-                ),
-                stress_line(
-                    banks, pc, b, row, col
-                ),
-                $urandom_range(
-                    0, 3
-                ),
-                6,
-                BURST_INCR
-                ));
+      // Reads are full lines, and none goes to a line that a pending read holds. A forwarded
+      // read stays with the order monitor until its burst completes, and a younger read of its
+      // line would be counted against it.
+      burst = make_burst(1'b0, $urandom_range(0, 7), stress_line(banks, pc, b, row, col),
+                         $urandom_range(0, 3), 6, BURST_INCR);
+      if (read_lines_free(burst)) send_read(burst);
     end else if (kind < 65) begin
       col = $urandom_range(0, 7);
       send_write(make_burst(
