@@ -46,6 +46,8 @@ module thb_cmd_capture
   logic         [TAG_COUNT_WIDTH-1:0] count_up;
   logic         [TAG_COUNT_WIDTH-1:0] count_down;
   logic         [TAG_COUNT_WIDTH-1:0] count_next;
+  logic                               push_q;
+  thb_dec_tag_t                       push_tag_q;
 
   // Both neighbours of the count are formed from registers, so the push, which comes late from
   // the issue, only selects among them.
@@ -67,8 +69,10 @@ module thb_cmd_capture
       read_ptr  <= '0;
       tag_count <= '0;
       room      <= 1'b0;
+      push_q    <= 1'b0;
     end else begin
-      if (push) begin
+      push_q <= push;
+      if (push_q) begin
         write_ptr <= write_ptr + 1'b1;
       end
       if (pop) begin
@@ -79,9 +83,13 @@ module thb_cmd_capture
     end
   end
 
+  // The issue decides the push late in its cycle, so the tag is written a cycle later from a
+  // register. The read data of that command reaches the atom pairing two cycles after the issue
+  // at the earliest, even at RL 0, and finds the tag written.
   always_ff @(posedge clk) begin
-    if (push) begin
-      tags[write_ptr] <= push_tag;
+    push_tag_q <= push_tag;
+    if (push_q) begin
+      tags[write_ptr] <= push_tag_q;
     end
   end
 
@@ -218,6 +226,8 @@ module thb_cmd_capture
       push |-> (tag_count != TAG_COUNT_WIDTH'(TAG_DEPTH) || pop));
   a_tag_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> waiting);
+  a_tag_written_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !(push_q && write_ptr == read_ptr));
   a_push_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> room);
   a_second_atom_same_line :
