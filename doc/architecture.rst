@@ -346,7 +346,11 @@ and so are the WDB releases, one a cycle.
 
 Read capture keeps a tag FIFO of 32 reads per pseudo-channel, pushed when a RD
 issues and popped when its atom arrives, which sets the RL limit of full-rate
-reads given in the interface specification. A captured atom goes
+reads given in the interface specification. The count of the FIFO follows the
+issue in the same cycle, but the tag itself is written one cycle later from a
+register, because the issue is decided late in its cycle. Read data reaches the
+FIFO two cycles after the issue at the earliest, so the tag is always there
+before it. A captured atom goes
 through the ECC decoder in one registered stage and is assembled into a line.
 A line goes to the ROB, and an RMW atom is merged into its staging register
 under the strobes.
