@@ -28,6 +28,10 @@ Properties
    * - refresh is never postponed past its credit limit
      - refresh
      - ``-PULL_IN <= debt <= POSTPONE`` on the debt of each pseudo-channel
+   * - in per-bank mode every bank is refreshed once in each round
+     - refresh
+     - no REFSB goes to a bank already refreshed in the round of its
+       pseudo-channel, or to the bank of the previous REFSB
    * - every accepted request returns exactly once, to its own ID (at most once)
      - fe
      - a table of open bursts in AR and AW order: each R beat and B belongs to an
@@ -35,13 +39,15 @@ Properties
        last W beat, and no ROB or WDB slot is given out twice
    * - every accepted request returns (no loss)
      - fe
-     - the response time given under Responses in the interface specification
+     - the response time given under Responses in the interface specification,
+       as a limit on the age of each open burst
    * - per-line order and exclusive ownership in the scheduler
      - sched
      - a table of requests by ROB and WDB slot: each column command belongs to a
        live request, issues each atom once, keeps line order and the consecutive
        columns of a line, and each forward and staging load takes a write that owns
-       its slot
+       its slot. ``bank_queued`` names exactly the banks of the requests that have
+       not issued their last column command.
 
 The timing table monitor is one module, ``dv/sva/thb_timing_monitor.sv``. The
 formal harness reads its immediate assertions (``FORMAL`` defined) and the
@@ -59,25 +65,31 @@ task                     unit and harness                                  mode 
                          places the picks that the engine allows
 ``timing_deep``          as ``timing_bmc``                                 bounded      10
 ``timing_prove``         as ``timing_bmc``, with the induction step        k-induction  10
-``refresh_prove``        ``thb_refresh``, free TEMP, idle flags and bank   k-induction  20
-                         state, maintenance grants within the urgency
-                         bound
+``refresh_prove``        ``thb_refresh``, free TEMP, idle flags, bank      k-induction  20
+                         state and queued banks, maintenance grants
+                         within the urgency bound
 ``sched_bmc``            ``thb_sched`` of PC0, free requests on two rows   bounded      9
                          and two columns, free issue
-``fe_bmc``               ``thb_axi_fe``, an AXI master within the port     bounded      12
-                         rules, a back end that returns each line 3
-                         cycles after taking it
-``fe_bound``             as ``fe_bmc``, with the ready signals of the      bounded      20
-                         master and the back end fair
+``fe_bmc``               ``thb_axi_fe`` with 4-entry buffers, an AXI       bounded      12
+                         master within the port rules, up to eight read
+                         and three write bursts, a free back end
+``fe_bound``             ``thb_axi_fe`` with 8-entry buffers, one read     bounded      28
+                         and one write burst, the master and the back
+                         end fair, lines within D = 3 cycles
+``fe_bound_order``       as ``fe_bound``, with two single-beat reads and   bounded      30
+                         one write
 =======================  ================================================  ===========  =====
 
 Depths count cycles from the reset cycle. ``timing_deep``, ``timing_prove``
-and ``fe_bound`` are not default tasks (see `Limitations`_). Every task has a
-time limit of 600 s, except the front end tasks, which have 900 s.
+and ``fe_bound_order`` are not default tasks (see `Limitations`_). Every task has a
+time limit of 600 s. The bounded front end tasks run in the ``abc bmc3``
+engine, which reaches these depths several times faster than the SMT engine.
 
 Each job also has a cover task that reaches the interesting cases (a fifth ACT
 that waits for tFAW, an urgent refresh in each mode, a forwarded read, a
-two-beat burst and the last of three bursts).
+two-beat burst, the last of eight read bursts, a burst whose two lines go to
+both pseudo-channels, a full ROB, a full AR queue while the ROB is full, and a
+read of the line and ID of a write after its B).
 
 Narrowing at formal size
 ------------------------
@@ -118,6 +130,14 @@ registers free in every cycle, and it keeps the register rule that U stays
 below the shortest interval. The front end and scheduler harnesses hold all
 registers from an arbitrary value that meets the register rules.
 
+The front end harness is built with the buffer sizes of the package replaced
+by the define ``THB_FORMAL_SIZE``. The AR and AW queues, the ROB and the WDB
+have 4 entries in ``fe_bmc`` and ``fe_cover``, so that a trace of 12 cycles can
+fill the ROB and the AR queue behind it, and 8 entries in ``fe_bound``. The
+forward buffer keeps its 4 entries. The master uses IDs of 2 bits and bursts of
+one or two beats, and the back end behind the front end is a free responder
+that stands for the schedulers, the command path and the DRAM.
+
 Depths
 ------
 
@@ -125,16 +145,22 @@ The depth that the timing table needs is 10 cycles, which ``timing_deep``
 runs, and ``timing_prove`` extends it to a k-induction at k = 10. Neither
 finishes within the time limit, so the default task ``timing_bmc`` stops at 7
 cycles. After the two cycles in which the engine loads its delays, that leaves
-10 slots of commands, one tFAW window and every rule of up to 8 slots. The longest rule in the table at formal size is a WRA
-followed by its auto-precharge and then tRP, at most WL + 2 + tWR + tRP = 14
-slots (7 cycles). The engine derives its delays from the registers in two
-registered stages, so a window of 7 + 2 cycles and one more for the check
-covers every state in which a past command can still matter. A window of 10
-cycles also spans two tFAW windows of 8 slots, so the bounded run holds every
-timing window at formal size. For the induction, the states that a window does
-not forget (open banks, open rows and the power state) are checked against the
-table in every cycle, and so is the range of every age, so that the step can
-assume them.
+10 slots of commands, one tFAW window and every rule of up to 8 slots. The
+longest rule in the table at formal size is a WRA followed by its
+auto-precharge and then tRP, at most WL + 2 + tWR + tRP = 14 slots (7 cycles).
+The engine derives its delays from the registers in two registered stages, so
+a window of 7 + 2 cycles and one more for the check covers every state in which
+a past command can still matter. A window of 10 cycles also spans two tFAW
+windows of 8 slots, so the bounded run holds every timing window at formal
+size. For the induction, the states that a window does not forget (open banks,
+open rows and the power state) are checked against the table in every cycle,
+and so is the range of every age, so that the step can assume them. The
+engine's counters and ok bits are not yet tied to the table as invariants, and
+without them the induction step does not close.
+
+The engine selects each counter's option a cycle after the issue, from
+registered hits. The harness drives the engine through its ports only, so the
+timing tasks cover the registered hits and the late select of every counter.
 
 The refresh proof is a k-induction at k = 20 cycles. The debt of a unit rises
 only at the tick of its interval counter, which restarts the counter, so an
@@ -142,8 +168,9 @@ urgent unit has counted in its counter the slots since it became urgent. The
 harness checks that this count stays within U (31 slots at formal size) while
 the unit is urgent, which with U below the shortest interval gives the upper
 limit. It also checks that a unit refreshes early only above ``-PULL_IN``,
-that the maintenance candidate belongs to the unit that owns it and that a
-close waits at most tCCD / 2 + 2 cycles. With these invariants a window of 20
+that the maintenance candidate belongs to the unit that owns it, that a
+close waits at most tCCD / 2 + 2 cycles and that the target of a busy per-bank
+unit is still owed in its round. With these invariants a window of 20
 cycles, which holds a tick and the U slots after it, closes the induction, and
 the proof covers every refresh round, not only the first.
 
@@ -151,9 +178,24 @@ The bounded proofs state the derivation of their depth in their ``.sby`` file.
 The scheduler harness has no device timing, because issue is a free input, so
 its depth of 9 cycles is set by the selection pipeline: two requests to one
 line pass through insertion, the ready, pick and candidate stages and the two
-column commands of the first, and the second is then woken. The front end
-depth of 12 cycles holds a two-beat read from its AR handshake to its last R
-beat.
+column commands of the first, and the second is then woken.
+
+The front end depth of 12 cycles holds two two-beat reads that fill the
+4-entry ROB and four bursts that then fill the AR queue, with the address
+register live from cycle 3. It also holds a two-beat read from its AR
+handshake to its last R beat, a two-beat write and its B, and a read of the
+same line and ID after that B. ``fe_bound`` checks the response time as the
+age of each open burst against the limit of the interface specification, with
+D = 3, so 13 + 3 + 4n cycles for a read and 6 + 4n for a write. The master
+never holds RREADY or BREADY low for two cycles while a response is offered,
+and the back end takes a request at the latest in the cycle after it is
+offered and returns each line within 3 cycles of taking it. Its depth of 28
+cycles holds the limit of a two-beat read whose AR handshake is in cycle 3,
+the earliest one (24 cycles), and that of a two-beat write. With a limit cut
+to 1 + 3 + 4n cycles on a copy of the harness, the task fails at step 12.
+``fe_bound_order`` holds two single-beat reads, so that the line of the
+younger one can return first, and its depth of 30 cycles holds the limit of
+the second read when the AR handshakes are in cycles 3 and 4.
 
 Simulation
 ----------
@@ -208,22 +250,34 @@ took about 13 minutes. It was not run on a machine with 2 cores.
 =================  ========  ======  ==============================================
 task               result    time    reached
 =================  ========  ======  ==============================================
-``refresh_prove``  PASS      67 s    proof by k-induction
-``refresh_cover``  PASS      73 s    both urgent cases
+``refresh_prove``  PASS      40 s    proof by k-induction
+``refresh_cover``  PASS      36 s    both urgent cases
 ``sched_bmc``      PASS      264 s   depth 9
 ``sched_cover``    PASS      243 s   every case
 ``timing_bmc``     PASS      482 s   depth 7
 ``timing_cover``   PASS      523 s   every case
-``fe_bmc``         PASS      739 s   depth 12
-``fe_cover``       PASS      277 s   every case
+``fe_bmc``         PASS      124 s   depth 12
+``fe_bound``       PASS      138 s   depth 28
+``fe_cover``       PASS      92 s    every case, the last at step 11
 =================  ========  ======  ==============================================
+
+The front end rows come from a later run of the front end tasks alone, four
+at once with ``fe_bound_order``, on the same machine under a load average of
+15 to 30. ``fe_bound_order`` passed in 376 s. In an earlier run of the three
+default front end tasks under a load average of 40 to 80 they took 197 s,
+213 s and 132 s.
+
+The two refresh rows come from a later run of those two tasks alone, after the
+REFSB choice and the round check were added.
 
 In an earlier run under a heavier load, ``timing_deep`` (then the default
 timing task) reached step 7 of 10 within its 600 s.
 
 The induction step of ``timing_prove``, run on its own under that load,
-had not decided after 18 minutes. ``fe_bound`` reached
-step 13 of 20 in 27 minutes. With the planted fault of an urgent refresh that
+had not decided after 18 minutes. ``fe_bound`` with two bursts of each
+direction and a depth of 36 reached step 13 within its 600 s in the ``abc
+bmc3`` engine, and ``abc pdr`` had not decided by then either, so the task
+holds one burst of each direction. With the planted fault of an urgent refresh that
 waits one debt too long (``debt > limit`` for ``debt >= limit`` in
 ``thb_refresh_pc``, on a copy of the RTL), ``refresh_prove`` fails.
 
@@ -247,11 +301,19 @@ bounded run (``timing_deep``) do not finish within the time limit, so in CI the
 timing table is proved for the first 7 cycles only, which misses the longest
 rule at formal size (the 14-slot WRA to ACT chain) and a second tFAW window.
 The scheduler and front end proofs are bounded and shallow, and neither closes
-by induction. The front end harness accepts at most three bursts in each
-direction in a run, each of one or two beats.
+by induction. ``fe_bmc`` accepts at most eight read and three write bursts in a
+run, each of one or two beats, with 4-entry front end buffers, and it follows
+them for 12 cycles.
 
-The response-time task ``fe_bound`` reaches the limit of a lone burst only,
-and it does not finish within the time limit, so it is not a default task. The
-no-loss half of "exactly once" is therefore checked in CI only by
-``a_nothing_lost`` in simulation, which detects a response that never comes
-but does not check the response time.
+The response-time task ``fe_bound`` checks one read and one write burst of up
+to two beats, with 8-entry buffers, whose limits fall within its 28 cycles. A
+burst accepted late in a run, whose limit falls past the depth, is not
+checked. Only ``fe_bound_order``, which is not run in CI, has a younger read
+whose line can go ahead of an older one, and then one younger beat, not the
+three that the 7 further cycles of the read limit allow for. On a copy of the
+harness it also passed with the limit 6 + 3 + 4n, so at formal size the proofs
+do not show that those 7 cycles are needed. They rest on the argument given
+under Responses in the interface specification. In simulation ``a_nothing_lost`` detects a response that never comes,
+with a fixed limit, and the ROB assertions ``send_oldest_ready`` and
+``bypass_oldest_ready`` check the oldest-first order on which the read limit
+rests.

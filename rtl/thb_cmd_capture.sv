@@ -38,11 +38,30 @@ module thb_cmd_capture
   end
 
   // tag FIFO in issue order
-  thb_dec_tag_t                       tags      [TAG_DEPTH];
+  thb_dec_tag_t                       tags       [TAG_DEPTH];
   logic         [  TAG_IDX_WIDTH-1:0] write_ptr;
   logic         [  TAG_IDX_WIDTH-1:0] read_ptr;
   logic         [TAG_COUNT_WIDTH-1:0] tag_count;
   logic                               pop;
+  logic         [TAG_COUNT_WIDTH-1:0] count_up;
+  logic         [TAG_COUNT_WIDTH-1:0] count_down;
+  logic         [TAG_COUNT_WIDTH-1:0] count_next;
+  logic                               push_q;
+  thb_dec_tag_t                       push_tag_q;
+
+  // Both neighbours of the count are formed from registers, so the push, which comes late from
+  // the issue, only selects among them.
+  assign count_up   = tag_count + 1'b1;
+  assign count_down = tag_count - 1'b1;
+
+  always_comb begin
+    count_next = tag_count;
+    if (push && !pop) begin
+      count_next = count_up;
+    end else if (pop && !push) begin
+      count_next = count_down;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,21 +69,27 @@ module thb_cmd_capture
       read_ptr  <= '0;
       tag_count <= '0;
       room      <= 1'b0;
+      push_q    <= 1'b0;
     end else begin
-      if (push) begin
+      push_q <= push;
+      if (push_q) begin
         write_ptr <= write_ptr + 1'b1;
       end
       if (pop) begin
         read_ptr <= read_ptr + 1'b1;
       end
-      tag_count <= tag_count + TAG_COUNT_WIDTH'(push) - TAG_COUNT_WIDTH'(pop);
-      room <= (tag_count + TAG_COUNT_WIDTH'(push) - TAG_COUNT_WIDTH'(pop)) != TAG_COUNT_WIDTH'(TAG_DEPTH);
+      tag_count <= count_next;
+      room <= count_next != TAG_COUNT_WIDTH'(TAG_DEPTH);
     end
   end
 
+  // The issue decides the push late in its cycle, so the tag is written a cycle later from a
+  // register. The read data of that command reaches the atom pairing two cycles after the issue
+  // at the earliest, even at RL 0, and finds the tag written.
   always_ff @(posedge clk) begin
-    if (push) begin
-      tags[write_ptr] <= push_tag;
+    push_tag_q <= push_tag;
+    if (push_q) begin
+      tags[write_ptr] <= push_tag_q;
     end
   end
 
@@ -201,6 +226,8 @@ module thb_cmd_capture
       push |-> (tag_count != TAG_COUNT_WIDTH'(TAG_DEPTH) || pop));
   a_tag_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> waiting);
+  a_tag_written_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !(push_q && write_ptr == read_ptr));
   a_push_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> room);
   a_second_atom_same_line :

@@ -13,6 +13,7 @@ module thb_refresh
     input  logic          [TEMP_WIDTH-1:0]                    temp,
     input  logic                                              cattrip,
     input  logic          [    NUM_PC-1:0][CFG.NUM_BANKS-1:0] bank_open,
+    input  logic          [    NUM_PC-1:0][CFG.NUM_BANKS-1:0] bank_queued,
     input  logic                                              fe_idle,
     input  logic          [    NUM_PC-1:0]                    sched_idle,
     input  logic                                              dp_idle,
@@ -48,7 +49,6 @@ module thb_refresh
   logic                                                  power_valid;
   thb_row_cmd_e                                          power_cmd;
   logic                                                  power_pc;
-  logic         [       NUM_REQ-1:0]                     locked;
   logic         [       NUM_REQ-1:0]                     issued;
   logic         [     REQ_WIDTH-1:0]                     owner;
   logic         [     REQ_WIDTH-1:0]                     pick;
@@ -169,6 +169,7 @@ module thb_refresh
         .rst_n      (rst_n),
         .run        (run),
         .clear      (clear),
+        .restart    (!init_done),
         .allow      (allow_units && run),
         .flush      (flush),
         .pull_enable(!shutdown),
@@ -178,6 +179,7 @@ module thb_refresh
         .pull_in    (pull_in),
         .tccd       (rcfg.timing.tccd),
         .bank_open  (bank_open[pc]),
+        .bank_queued(bank_queued[pc]),
         .sched_idle (sched_idle[pc]),
         .next_valid (unit_next[pc]),
         .next_cmd   (unit_next_cmd[pc]),
@@ -212,7 +214,6 @@ module thb_refresh
       .req_valid    (power_valid),
       .req_cmd      (power_cmd),
       .req_pc       (power_pc),
-      .locked       (locked[REQ_POWER]),
       .issued       (issued[REQ_POWER]),
       .block_all    (block_all),
       .allow_units  (allow_units),
@@ -306,8 +307,6 @@ module thb_refresh
   end
 
   for (genvar index = 0; index < NUM_REQ; index++) begin : g_grant
-    assign locked[index] = (maint_cand.valid && owner == REQ_WIDTH'(index)) ||
-        (load && pick_valid && pick == REQ_WIDTH'(index));
     assign issued[index] = maint_issue && owner == REQ_WIDTH'(index);
   end
 

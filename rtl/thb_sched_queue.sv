@@ -61,6 +61,7 @@ module thb_sched_queue
     output logic [             NB-1:0]                     keep_part,
     output logic [             NB-1:0]                     aged_part,
     output logic [             NB-1:0]                     pre_need_part,
+    output logic [             NB-1:0]                     queued_part,
     input  logic                                           col_excl_valid,
     input  logic [             QW-1:0]                     col_excl_index,
     input  logic                                           last_valid,
@@ -383,7 +384,8 @@ module thb_sched_queue
           & ~entry_block[e];
       pre_ready_d[e] = entry_eligible[e] & entry_open[e] & ~row_hit_q[e]
           & ~keep_bank[bank_q[e]] & ~entry_block[e];
-      stg_ready_d[e] = WRITE & live[e] & ~staged_q[e] & ~wait_q[e] & ~entry_blocked[e];
+      stg_ready_d[e] = WRITE & live[e] & ~staged_q[e] & ~wait_q[e] & ~entry_blocked[e]
+          & ~entry_block[e];
       aged_ready_d[e] = entry_aged[e] & ~wait_q[e];
       precharge_ok_d[e] = ~two_hit_bank[bank_q[e]];
     end
@@ -445,6 +447,16 @@ module thb_sched_queue
 
   always_comb begin
     for (int b = 0; b < NB; b++) keep_part[b] = |(entry_eligible & entry_hit & in_bank[b]);
+  end
+
+  // the column candidate's entry is left out, the caller adds it back unless its last command goes
+  logic [QD-1:0] queued_other;
+
+  always_comb begin
+    for (int e = 0; e < QD; e++) begin
+      queued_other[e] = live[e] & ~(col_excl_valid & (col_excl_index == QW'(e)));
+    end
+    for (int b = 0; b < NB; b++) queued_part[b] = |(queued_other & in_bank[b]);
   end
 
   // pick stage
