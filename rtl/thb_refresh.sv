@@ -6,7 +6,7 @@ module thb_refresh
     input  logic                                              clk,
     input  logic                                              rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // only the refresh, power, tCCD and tREFI fields are read here
+    // only the refresh, power, close, tRP and tREFI fields are read here
     input  thb_rcfg_t                                         rcfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                              init_done,
@@ -18,6 +18,7 @@ module thb_refresh
     input  logic          [    NUM_PC-1:0]                    sched_idle,
     input  logic                                              dp_idle,
     output logic          [    NUM_PC-1:0][CFG.NUM_BANKS-1:0] ref_block,
+    output logic          [    NUM_PC-1:0]                    act_hold,
     output thb_row_cand_t                                     maint_cand,
     input  logic                                              maint_issue,
     output thb_ref_stat_t                                     stat,
@@ -28,6 +29,7 @@ module thb_refresh
   localparam int unsigned BANK_SHIFT = $clog2(NB);
   localparam int unsigned INTERVAL_WIDTH = REFI_WIDTH + 2;
   localparam int unsigned MAX_POSTPONE = 8;
+  localparam int unsigned READY_WIDTH = TIMING_WIDTH + 2;
 
   // requester index at the maintenance candidate
   localparam int unsigned REQ_POWER = 0;
@@ -45,6 +47,11 @@ module thb_refresh
   logic                                                  run;
   logic                                                  clear;
   logic                                                  all_idle;
+  logic         [   READY_WIDTH-1:0]                     write_recovery;
+  logic         [   READY_WIDTH-1:0]                     column_close;
+  logic         [   READY_WIDTH-1:0]                     close_slots;
+  logic         [   READY_WIDTH-1:0]                     ready_after_close;
+  logic         [   READY_WIDTH-1:0]                     ready_after_settle;
 
   logic                                                  power_valid;
   thb_row_cmd_e                                          power_cmd;
@@ -78,7 +85,7 @@ module thb_refresh
   logic         [        NUM_PC-1:0]                     unit_due_next;
   logic         [        NUM_PC-1:0]                     unit_urgent;
   logic         [        NUM_PC-1:0][            NB-1:0] unit_block;
-  logic signed  [    DEBT_WIDTH-1:0]                     unit_debt      [NUM_PC];
+  logic signed  [    DEBT_WIDTH-1:0]                     unit_debt          [NUM_PC];
 
   logic                                                  block_all;
   logic                                                  allow_units;
@@ -155,6 +162,26 @@ module thb_refresh
 
   assign pull_in = DEBT_WIDTH'(rcfg.refresh.pull_in);
 
+  // Cycles, less one, from a close to the REFSB that the target bank's own rules allow. The
+  // close time is max(tRAS, tCCD + max(tRTP, WL + 2 + tWR)).
+  assign write_recovery = READY_WIDTH'(rcfg.timing.wl) + READY_WIDTH'(2) +
+      READY_WIDTH'(rcfg.timing.twr);
+  assign column_close = READY_WIDTH'(rcfg.timing.tccd) +
+      ((READY_WIDTH'(rcfg.timing.trtp) > write_recovery) ? READY_WIDTH'(rcfg.timing.trtp)
+                                                          : write_recovery);
+  assign close_slots = (READY_WIDTH'(rcfg.timing.tras) > column_close) ?
+      READY_WIDTH'(rcfg.timing.tras) : column_close;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_after_close  <= '0;
+      ready_after_settle <= '0;
+    end else begin
+      ready_after_close  <= (READY_WIDTH'(rcfg.timing.trp) - 1'b1) >> 1;
+      ready_after_settle <= (close_slots + READY_WIDTH'(rcfg.timing.trp) - 1'b1) >> 1;
+    end
+  end
+
   assign all_idle = fe_idle && (&sched_idle) && dp_idle;
   assign run = rcfg.refresh.enable && init_done && !clear_units && !freeze_units;
   assign clear = !init_done || clear_units;
@@ -163,36 +190,40 @@ module thb_refresh
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
     thb_refresh_pc #(
         .NUM_BANKS     (NB),
-        .INTERVAL_WIDTH(INTERVAL_WIDTH)
+        .INTERVAL_WIDTH(INTERVAL_WIDTH),
+        .READY_WIDTH   (READY_WIDTH)
     ) u_pc (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .run        (run),
-        .clear      (clear),
-        .restart    (!init_done),
-        .allow      (allow_units && run),
-        .flush      (flush),
-        .pull_enable(!shutdown),
-        .interval   (interval),
-        .per_bank   (rcfg.refresh.per_bank),
-        .limit      (limit),
-        .pull_in    (pull_in),
-        .tccd       (rcfg.timing.tccd),
-        .bank_open  (bank_open[pc]),
-        .bank_queued(bank_queued[pc]),
-        .sched_idle (sched_idle[pc]),
-        .next_valid (unit_next[pc]),
-        .next_cmd   (unit_next_cmd[pc]),
-        .next_bank  (unit_next_bank[pc]),
-        .issued     (issued[REQ_PC0+pc]),
-        .block      (unit_block[pc]),
-        .busy       (unit_busy[pc]),
-        .withdraw   (unit_withdraw[pc]),
-        .want       (unit_want[pc]),
-        .due        (unit_due[pc]),
-        .due_next   (unit_due_next[pc]),
-        .urgent     (unit_urgent[pc]),
-        .debt       (unit_debt[pc])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .run               (run),
+        .clear             (clear),
+        .restart           (!init_done),
+        .allow             (allow_units && run),
+        .flush             (flush),
+        .pull_enable       (!shutdown),
+        .interval          (interval),
+        .per_bank          (rcfg.refresh.per_bank),
+        .limit             (limit),
+        .pull_in           (pull_in),
+        .tccd              (rcfg.timing.tccd),
+        .ready_after_close (ready_after_close),
+        .ready_after_settle(ready_after_settle),
+        .bank_open         (bank_open[pc]),
+        .bank_queued       (bank_queued[pc]),
+        .sched_idle        (sched_idle[pc]),
+        .next_valid        (unit_next[pc]),
+        .next_cmd          (unit_next_cmd[pc]),
+        .next_bank         (unit_next_bank[pc]),
+        .issued            (issued[REQ_PC0+pc]),
+        .block             (unit_block[pc]),
+        .busy              (unit_busy[pc]),
+        .withdraw          (unit_withdraw[pc]),
+        .want              (unit_want[pc]),
+        .due               (unit_due[pc]),
+        .due_next          (unit_due_next[pc]),
+        .urgent            (unit_urgent[pc]),
+        .act_hold          (act_hold[pc]),
+        .debt              (unit_debt[pc])
     );
   end
 

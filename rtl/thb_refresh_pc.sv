@@ -2,7 +2,8 @@ module thb_refresh_pc
   import thb_pkg::*;
 #(
     parameter int unsigned NUM_BANKS = 16,
-    parameter int unsigned INTERVAL_WIDTH = REFI_WIDTH + 2
+    parameter int unsigned INTERVAL_WIDTH = REFI_WIDTH + 2,
+    parameter int unsigned READY_WIDTH = TIMING_WIDTH + 2
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -17,6 +18,8 @@ module thb_refresh_pc
     input  logic signed  [    DEBT_WIDTH-1:0] limit,
     input  logic signed  [    DEBT_WIDTH-1:0] pull_in,
     input  logic         [  TIMING_WIDTH-1:0] tccd,
+    input  logic         [   READY_WIDTH-1:0] ready_after_close,
+    input  logic         [   READY_WIDTH-1:0] ready_after_settle,
     input  logic         [     NUM_BANKS-1:0] bank_open,
     input  logic         [     NUM_BANKS-1:0] bank_queued,
     input  logic                              sched_idle,
@@ -31,6 +34,7 @@ module thb_refresh_pc
     output logic                              due,
     output logic                              due_next,
     output logic                              urgent,
+    output logic                              act_hold,
     output logic signed  [    DEBT_WIDTH-1:0] debt
 );
 
@@ -79,6 +83,8 @@ module thb_refresh_pc
   logic                                  pull_ok;
   logic                                  start;
   logic         [      SETTLE_WIDTH-1:0] settle;
+  logic         [       READY_WIDTH-1:0] ready_wait;
+  logic                                  hold_next;
   logic                                  target_open;
   logic                                  req_valid;
   thb_row_cmd_e                          req_cmd;
@@ -279,6 +285,35 @@ module thb_refresh_pc
     end
   end
 
+  // ACT hold at urgency
+  // ACTs to other banks spaced closer than tRREFD would keep an urgent REFSB out for good, so
+  // they are held back from the cycle in which the target bank's own rules allow the REFSB until
+  // it issues. After the unit's PRE that is tRP. A target found closed at the end of the settle
+  // wait may have been closed by an RDA or WRA whose precharge is still to come, so the wait
+  // then also allows the close time.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_wait <= '0;
+    end else if (state == ST_SETTLE && settle == '0 && !target_open) begin
+      ready_wait <= ready_after_settle;
+    end else if (state == ST_CLOSE && issued) begin
+      ready_wait <= ready_after_close;
+    end else if (ready_wait != '0) begin
+      ready_wait <= ready_wait - 1'b1;
+    end
+  end
+
+  assign hold_next = run && per_bank_q && urgent && state == ST_REFRESH && ready_wait == '0 &&
+      !issued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_hold <= 1'b0;
+    end else begin
+      act_hold <= hold_next;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_refreshed <= '0;
@@ -381,6 +416,13 @@ module thb_refresh_pc
 
   withdrawn_pull_in_releases :
   assert property (@(posedge clk) disable iff (!rst_n) withdraw |=> !busy && block == '0);
+
+  act_hold_only_for_refsb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      act_hold |-> state == ST_REFRESH && per_bank_q);
+
+  act_hold_released :
+  assert property (@(posedge clk) disable iff (!rst_n) refreshed |=> !act_hold);
 `endif
 
 endmodule

@@ -76,6 +76,8 @@ module thb_top
   logic [NUM_PC-1:0][NB-1:0][RW-1:0] bank_row;
   logic [NUM_PC-1:0][NB-1:0]         act_soon;
   logic [NUM_PC-1:0][NB-1:0]         ref_block;
+  logic [NUM_PC-1:0]                 act_hold;
+  thb_row_cand_t [NUM_PC-1:0]        sched_act;
   logic [NUM_PC-1:0][NB-1:0]         bank_queued;
 
   // write staging
@@ -153,7 +155,7 @@ module thb_top
         .bank_row    (bank_row[pc]),
         .act_soon    (act_soon[pc]),
         .ref_block   (ref_block[pc]),
-        .act_cand    (row_cand[2*pc]),
+        .act_cand    (sched_act[pc]),
         .pre_cand    (row_cand[2*pc+1]),
         .col_cand    (col_cand[pc]),
         .act_issue   (row_issue[2*pc]),
@@ -165,6 +167,18 @@ module thb_top
         .bank_queued (bank_queued[pc]),
         .idle        (sched_idle[pc])
     );
+  end
+
+  // an urgent REFSB holds back every scheduler ACT of its pseudo-channel
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_act_hold
+    thb_row_cand_t act_offer;
+
+    always_comb begin
+      act_offer = sched_act[pc];
+      act_offer.valid = sched_act[pc].valid && !act_hold[pc];
+    end
+
+    assign row_cand[2*pc] = act_offer;
   end
 
   thb_timing #(
@@ -201,6 +215,7 @@ module thb_top
       .sched_idle (sched_idle),
       .dp_idle    (dp_idle),
       .ref_block  (ref_block),
+      .act_hold   (act_hold),
       .maint_cand (row_cand[RC_MAINT]),
       .maint_issue(row_issue[RC_MAINT]),
       .stat       (ref_stat),
@@ -306,5 +321,14 @@ module thb_top
       .ref_irq    (ref_irq),
       .irq        (irq)
   );
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_check
+    act_held_for_refresh :
+    assert property (@(posedge clk) disable iff (!rst_n) act_hold[pc] |-> !row_issue[2*pc]);
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule
