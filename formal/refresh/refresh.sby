@@ -2,6 +2,9 @@
 # slots in all-bank mode and 128 in per-bank mode, TEMP rates of 0.25, 0.5 and 1, so refresh
 # intervals of 32, 64 and 128 slots, POSTPONE of 1 or 2, PULL_IN of 0 or 1, PD_IDLE and SR_IDLE
 # of 0 to 3. The locked registers and REF_EN are held, TEMP and the live registers are free.
+# Scheduler ACTs are free in every cycle unless the unit's ACT hold stops them, and a REFSB is
+# granted only at tRREFD from the last ACT of its pseudo-channel, so ACTs in every cycle stand
+# for ACTs spaced closer than tRREFD.
 #
 # The debt limits and the per-bank round are proved by k-induction at k = 20 cycles. At formal
 # size U is 31 slots, so 20 cycles hold the tick that makes a unit urgent and the refresh that

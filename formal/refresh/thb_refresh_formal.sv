@@ -11,12 +11,14 @@ module thb_refresh_formal
     input logic                            fe_idle,
     input logic      [    NUM_PC-1:0]      sched_idle,
     input logic                            dp_idle,
-    input logic                            grant_early
+    input logic                            grant_early,
+    input logic      [    NUM_PC-1:0]      act_request
 );
 
   localparam int unsigned NB = 4;
   localparam int unsigned BANK_SHIFT = $clog2(NB);
   localparam int unsigned WAIT_WIDTH = 8;
+  localparam int unsigned READY_WIDTH = TIMING_WIDTH + 2;
 
   // reset for one cycle
   // The unit takes the reset asynchronously and the harness synchronously.
@@ -97,6 +99,9 @@ module thb_refresh_formal
 
   bound_t    close_wait;
   bound_t    refresh_wait;
+  bound_t    own_wait_close;
+  bound_t    own_wait_settle;
+  bound_t    spacing_wait;
   bound_t    urgency_bound;
   interval_t shortest_interval;
 
@@ -113,6 +118,12 @@ module thb_refresh_formal
     refresh_wait = bound_t'(rcfg.timing.trp)
                  + (rcfg.refresh.per_bank ? bound_t'(rcfg.timing.trrefd) : bound_t'(rcfg.timing.trfc));
     urgency_bound = close_wait + refresh_wait + bound_t'(rcfg.timing.tccd) + bound_t'(17);
+
+    // cycles until the rules of its own bank allow a REFSB, after the unit's PRE or after a
+    // target found closed, and cycles from an ACT to a REFSB in either slot
+    own_wait_close = (bound_t'(rcfg.timing.trp) + bound_t'(1)) >> 1;
+    own_wait_settle = (close_wait + bound_t'(rcfg.timing.trp) + bound_t'(1)) >> 1;
+    spacing_wait = (bound_t'(rcfg.timing.trrefd) + bound_t'(2)) >> 1;
 
     shortest_interval = '1;
     for (int code = 0; code < NUM_TEMP_CODES; code++) begin
@@ -145,39 +156,51 @@ module thb_refresh_formal
 
   // blocks, interrupts and the power status are not checked here
   // verilator lint_off UNUSEDSIGNAL
-  thb_row_cand_t                                      maint_cand;
-  thb_ref_stat_t                                      stat;
-  thb_irq_t                                           irq_event;
-  logic          [    NUM_PC-1:0][            NB-1:0] ref_block;
+  thb_row_cand_t                                       maint_cand;
+  thb_ref_stat_t                                       stat;
+  thb_irq_t                                            irq_event;
+  logic          [     NUM_PC-1:0][            NB-1:0] ref_block;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                               maint_issue;
-  logic          [WAIT_WIDTH-1:0]                     offer_wait;
-  bound_t                                             grant_bound;
+  logic          [     NUM_PC-1:0]                     act_hold;
+  logic                                                maint_issue;
+  logic          [ WAIT_WIDTH-1:0]                     offer_wait;
+  bound_t                                              grant_bound;
 
   // maintenance grants
   // A command is granted at the latest when it has waited its share of the urgency bound, a PRE the
   // close wait and every other command tRP plus the refresh spacing, both rounded up to whole
   // cycles. The wait of a unit command counts from the cycle its unit raised the request, because
   // its legality depends only on earlier commands to its own pseudo-channel, and the wait of a
-  // power command counts from its offer.
-  logic          [    NUM_PC-1:0]                     unit_valid;
-  thb_row_cmd_e  [    NUM_PC-1:0]                     unit_cmd;
-  logic          [    NUM_PC-1:0]                     unit_valid_prev;
-  thb_row_cmd_e  [    NUM_PC-1:0]                     unit_cmd_prev;
-  logic          [    NUM_PC-1:0][    WAIT_WIDTH-1:0] unit_age;
-  logic          [    NUM_PC-1:0][    WAIT_WIDTH-1:0] unit_wait;
-  logic                                               power_owned;
-  logic          [WAIT_WIDTH-1:0]                     cand_wait;
-  logic          [    NUM_PC-1:0]                     unit_run;
-  logic          [    NUM_PC-1:0]                     unit_busy;
-  logic          [    NUM_PC-1:0][  TIMING_WIDTH-1:0] unit_settle;
-  logic          [    NUM_PC-1:0][INTERVAL_WIDTH-1:0] unit_count;
-  logic          [           1:0]                     owner;
-  logic          [    NUM_PC-1:0][            NB-1:0] round_done;
-  logic          [    NUM_PC-1:0][            NB-1:0] last_refreshed;
-  logic          [    NUM_PC-1:0][               1:0] unit_target;
-  logic          [    NUM_PC-1:0]                     unit_per_bank;
-  logic          [    NUM_PC-1:0][MAX_BANK_WIDTH-1:0] unit_bank;
+  // power command counts from its offer. A REFSB is granted only at tRREFD from the last ACT of
+  // its pseudo-channel, and at the latest once its own bank allows it and that spacing holds. Its
+  // own bank allows it tRP after the unit's PRE, or the close wait and tRP after the start of the
+  // request when the target was found closed, since an RDA or WRA may still precharge it.
+  logic          [     NUM_PC-1:0]                     unit_valid;
+  thb_row_cmd_e  [     NUM_PC-1:0]                     unit_cmd;
+  logic          [     NUM_PC-1:0]                     unit_valid_prev;
+  thb_row_cmd_e  [     NUM_PC-1:0]                     unit_cmd_prev;
+  logic          [     NUM_PC-1:0][    WAIT_WIDTH-1:0] unit_age;
+  logic          [     NUM_PC-1:0][    WAIT_WIDTH-1:0] unit_wait;
+  logic                                                power_owned;
+  logic          [ WAIT_WIDTH-1:0]                     cand_wait;
+  logic          [     NUM_PC-1:0]                     unit_run;
+  logic          [     NUM_PC-1:0]                     unit_busy;
+  logic          [     NUM_PC-1:0][  TIMING_WIDTH-1:0] unit_settle;
+  logic          [     NUM_PC-1:0][INTERVAL_WIDTH-1:0] unit_count;
+  logic          [            1:0]                     owner;
+  logic          [     NUM_PC-1:0][            NB-1:0] round_done;
+  logic          [     NUM_PC-1:0][            NB-1:0] last_refreshed;
+  logic          [     NUM_PC-1:0][               1:0] unit_target;
+  logic          [     NUM_PC-1:0]                     unit_per_bank;
+  logic          [     NUM_PC-1:0][MAX_BANK_WIDTH-1:0] unit_bank;
+  logic          [     NUM_PC-1:0][   READY_WIDTH-1:0] unit_ready_wait;
+  logic          [READY_WIDTH-1:0]                     ready_after_close;
+  logic          [READY_WIDTH-1:0]                     ready_after_settle;
+  logic          [     NUM_PC-1:0]                     unit_closed;
+  logic          [     NUM_PC-1:0]                     act_issue;
+  logic          [     NUM_PC-1:0][    WAIT_WIDTH-1:0] act_age;
+  logic          [     NUM_PC-1:0]                     refsb_spaced;
+  logic                                                refsb_cand;
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_wait
     assign unit_wait[pc] = (unit_valid_prev[pc] && unit_cmd_prev[pc] == unit_cmd[pc]) ? unit_age[pc]
@@ -194,16 +217,42 @@ module thb_refresh_formal
     end
   end
 
+  // scheduler ACTs, free except while held
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_act
+    assign act_issue[pc] = act_request[pc] && !act_hold[pc];
+    assign refsb_spaced[pc] = !act_issue[pc] && bound_t'(act_age[pc]) >= spacing_wait;
+
+    always_ff @(posedge clk) begin
+      if (act_issue[pc]) begin
+        act_age[pc] <= WAIT_WIDTH'(1);
+      end else if (act_age[pc] != '1) begin
+        act_age[pc] <= act_age[pc] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !unit_busy[pc]) begin
+        unit_closed[pc] <= 1'b0;
+      end else if (maint_issue && owner == 2'(pc + 1) && maint_cand.cmd inside {ROW_PRE, ROW_PREA}) begin
+        unit_closed[pc] <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (maint_cand.cmd inside {ROW_PRE, ROW_PREA}) begin
       grant_bound = (close_wait + bound_t'(1)) >> 1;
+    end else if (maint_cand.cmd == ROW_REFSB) begin
+      grant_bound = unit_closed[maint_cand.pc] ? own_wait_close : own_wait_settle;
     end else begin
       grant_bound = (refresh_wait + bound_t'(1)) >> 1;
     end
   end
 
-  assign cand_wait   = power_owned ? offer_wait : unit_wait[maint_cand.pc];
-  assign maint_issue = maint_cand.valid && (grant_early || (bound_t'(cand_wait) >= grant_bound));
+  assign cand_wait = power_owned ? offer_wait : unit_wait[maint_cand.pc];
+  assign refsb_cand = maint_cand.valid && maint_cand.cmd == ROW_REFSB;
+  assign maint_issue = maint_cand.valid && (!refsb_cand || refsb_spaced[maint_cand.pc]) &&
+      (grant_early || (bound_t'(cand_wait) >= grant_bound));
 
   always_ff @(posedge clk) begin
     if (!rst_n || !maint_cand.valid || maint_issue) begin
@@ -214,35 +263,39 @@ module thb_refresh_formal
   end
 
   thb_refresh_formal_unit u_unit (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .rcfg           (rcfg),
-      .init_done      (init_done),
-      .temp           (temp),
-      .cattrip        (cattrip),
-      .bank_open      (bank_open),
-      .bank_queued    (bank_queued),
-      .fe_idle        (fe_idle),
-      .sched_idle     (sched_idle),
-      .dp_idle        (dp_idle),
-      .ref_block      (ref_block),
-      .maint_cand     (maint_cand),
-      .maint_issue    (maint_issue),
-      .stat           (stat),
-      .irq_event      (irq_event),
-      .unit_valid     (unit_valid),
-      .unit_cmd       (unit_cmd),
-      .power_owned    (power_owned),
-      .unit_run       (unit_run),
-      .unit_busy      (unit_busy),
-      .unit_settle    (unit_settle),
-      .unit_count     (unit_count),
-      .unit_round_done(round_done),
-      .unit_last      (last_refreshed),
-      .unit_target    (unit_target),
-      .unit_per_bank  (unit_per_bank),
-      .unit_bank      (unit_bank),
-      .owner          (owner)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rcfg              (rcfg),
+      .init_done         (init_done),
+      .temp              (temp),
+      .cattrip           (cattrip),
+      .bank_open         (bank_open),
+      .bank_queued       (bank_queued),
+      .fe_idle           (fe_idle),
+      .sched_idle        (sched_idle),
+      .dp_idle           (dp_idle),
+      .ref_block         (ref_block),
+      .act_hold          (act_hold),
+      .maint_cand        (maint_cand),
+      .maint_issue       (maint_issue),
+      .stat              (stat),
+      .irq_event         (irq_event),
+      .unit_valid        (unit_valid),
+      .unit_cmd          (unit_cmd),
+      .power_owned       (power_owned),
+      .unit_run          (unit_run),
+      .unit_busy         (unit_busy),
+      .unit_settle       (unit_settle),
+      .unit_count        (unit_count),
+      .unit_round_done   (round_done),
+      .unit_last         (last_refreshed),
+      .unit_target       (unit_target),
+      .unit_per_bank     (unit_per_bank),
+      .unit_bank         (unit_bank),
+      .unit_ready_wait   (unit_ready_wait),
+      .ready_after_close (ready_after_close),
+      .ready_after_settle(ready_after_settle),
+      .owner             (owner)
   );
 
   // debt limits
@@ -273,6 +326,9 @@ module thb_refresh_formal
   logic [NUM_PC-1:0] settle_long;
   logic [NUM_PC-1:0] owner_stray;
   logic [NUM_PC-1:0] target_done;
+  logic [NUM_PC-1:0] ready_long;
+  logic              ready_after_long;
+  logic              power_stray;
 
   always_comb begin
     for (int p = 0; p < NUM_PC; p++) begin
@@ -287,7 +343,12 @@ module thb_refresh_formal
       target_done[p] = (unit_busy[p] && unit_per_bank[p] &&
           (round_done[p][unit_target[p]] || last_refreshed[p][unit_target[p]]))
           || (round_done[p] | last_refreshed[p]) == '1 || $countones(last_refreshed[p]) > 1;
+      ready_long[p] = READY_WIDTH'(unit_ready_wait[p]) >= READY_WIDTH'(own_wait_settle);
     end
+    ready_after_long = READY_WIDTH'(ready_after_close) >= READY_WIDTH'(own_wait_close) ||
+        READY_WIDTH'(ready_after_settle) >= READY_WIDTH'(own_wait_settle);
+    power_stray = maint_cand.valid && power_owned &&
+        !(maint_cand.cmd inside {ROW_PREA, ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX});
   end
 
   // In per-bank mode a bank is refreshed once in a round, so no REFSB goes to a bank already done.
@@ -306,9 +367,11 @@ module thb_refresh_formal
       check_urgent_in_time : assert (urgent_late == '0);
       check_pull_in_start : assert (pull_in_late == '0);
       check_settle : assert (settle_long == '0);
-      check_owner : assert (owner <= 2'd2 && owner_stray == '0);
+      check_owner : assert (owner <= 2'd2 && owner_stray == '0 && !power_stray);
+      check_ready_wait : assert (ready_long == '0 && !ready_after_long);
       cover_urgent : cover (at_limit[0] && !rcfg.refresh.per_bank);
       cover_urgent_per_bank : cover (at_limit[1] && rcfg.refresh.per_bank);
+      cover_act_held : cover (act_request[0] && act_hold[0]);
     end
   end
 
@@ -328,7 +391,9 @@ module thb_refresh_formal
   a_settle :
   assert property (@(posedge clk) rst_n |-> settle_long == '0);
   a_owner :
-  assert property (@(posedge clk) rst_n |-> owner <= 2'd2 && owner_stray == '0);
+  assert property (@(posedge clk) rst_n |-> owner <= 2'd2 && owner_stray == '0 && !power_stray);
+  a_ready_wait :
+  assert property (@(posedge clk) rst_n |-> ready_long == '0 && !ready_after_long);
 `endif
 
 endmodule
