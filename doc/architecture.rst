@@ -388,6 +388,22 @@ bank of the last REFSB is left out of the first pick of a new round. Two
 REFSBs to one bank in a row would be spaced by tRFCSB, which the urgency bound
 U does not contain, because its F term is tRREFD in per-bank mode.
 
+An urgent per-bank unit raises ``act_hold`` for its pseudo-channel once its
+REFSB is offered and the target bank's own rules allow it, and the top level
+clears the valid bit of that pseudo-channel's scheduler ACT candidate while the
+flag is high. Without it, ACTs to other banks that tRRD and tFAW allow every 6
+slots keep a REFSB that needs tRREFD = 7 slots out for good, and the debt
+passes ``POSTPONE``. The unit does not see the timing engine, so a wait counter
+stands for the bank's own rules. It is loaded with ceil(tRP/2) - 1 cycles when
+the unit's PRE issues, and with ceil((Y + tRP)/2) - 1 cycles when the settle
+wait ends on a closed target, since an RDA or WRA issued before the block may
+still be waiting for its precharge. The hold can therefore start late, which
+the urgency bound absorbs, but never before the bank allows the REFSB, except
+after a REFSB to the same bank within tRFCSB. ``act_hold`` is a flop and clears
+in the cycle after the REFSB issues. The scheduler keeps its ACT candidate
+register while the hold is high, so the offer comes back unchanged. The only
+new logic on the ACT path is one AND gate on the candidate's valid bit.
+
 =============================  ====================================================
 assertion                      rule
 =============================  ====================================================
@@ -404,6 +420,11 @@ withdrawn_pull_in_releases     a dropped sequence is idle with no block in the
                                next cycle
 pull_in_gives_way              no PRE, PREA, REF or REFSB of a pull-in issues once
                                the scheduler has been busy for two cycles
+act_hold_only_for_refsb        the ACT hold is high only while a per-bank unit
+                               waits for its REFSB
+act_hold_released              the ACT hold is low in the cycle after the REFSB
+act_held_for_refresh           no scheduler ACT issues while its pseudo-channel's
+                               hold is high (top level)
 =============================  ====================================================
 
 The power manager (``thb_refresh_power``) withdraws a power command that has

@@ -353,10 +353,21 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        "in the interval" is read as starting before cycle a, and the text does
        not say so.
      - spec contradiction
-     - Proposed, not done: charge every REF carried from cycle
-       a - ceil(tRFC/2) on, and every REFSB to the bank of R from cycle
-       a - ceil(tRFCSB/2) on, not only those carried in the interval.
-     - not yet
+     - Reproduced against the former wording. With a REF carried in cycle
+       a - 1 the first RD of R came at a + 154, 71 cycles past the bound, and
+       with a REFSB to the bank of R in cycle a - 1 and tRFCSB at 600 slots at
+       a + 305, 123 cycles past it. With the reference tRFCSB the REFSB left
+       it within the bound. The interface specification (section Age cap) now
+       counts every refresh command carried from cycle a - ceil(T/2) on, where
+       T is tRFC for a REF, tRFCSB for a REFSB to the bank of R and tRREFD for
+       any other REFSB, whose ACT spacing can also reach past cycle a. The RTL
+       is unchanged. A run of the test with its bound moved to that window
+       met it in every case. The committed test still counts refreshes from
+       cycle a on and is listed as a known issue.
+     - ``test_dr28_refresh_before_aged`` (all-bank, and per-bank with the
+       reference tRFCSB and 600 slots, the read aged at 2 to 40 cycles from
+       the debt rise, a refresh within half its time before cycle a in 13 of
+       25 runs)
    * - DR-29
      - Per-bank mode, write mode. The staging registers hold writes to open
        rows of banks 4 to 7. Behind them the write queue holds twelve writes to
@@ -387,8 +398,18 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        the debt passes POSTPONE. U allows for one tRREFD only. Any timing set
        with tRRD < tRREFD and tFAW <= 4 (tRREFD - 1) has the case.
      - data loss (refresh missed)
-     - Proposed, not done: at urgency in per-bank mode, hold back the ACTs of
-       the pseudo-channel from the cycle in which the REFSB is allowed by the
-       rules of its own bank until it has issued. This costs at most tRREFD of
-       ACT slots per urgent REFSB.
-     - not yet
+     - Reproduced: the debt of PC0 reached 9 in cycle 2,659 and rose by one
+       every interval after. At urgency in per-bank mode the refresh manager
+       now holds back every ACT of the pseudo-channel until the REFSB has
+       issued, from the cycle in which the REFSB's own bank allows it, counted
+       as tRP after the manager's PRE or Y + tRP after the settle wait when
+       the bank was already closed. The hold is one flop per pseudo-channel
+       that clears the valid bit of the scheduler's ACT candidate, so the ACT
+       path gains one gate. The REFSB then waits a single tRREFD, so U and
+       its register rule keep their form. With the fix the worst debt is 8,
+       and the hold was high three times, for 6 cycles in all, holding an
+       offered ACT in 3 of them.
+     - ``test_dr30_refsb_behind_acts``, the refresh-debt proof (free
+       scheduler ACTs that only the hold stops, REFSBs at tRREFD from the last
+       ACT, failing with the hold forced low), the assertion
+       ``act_held_for_refresh``

@@ -66,8 +66,10 @@ task                     unit and harness                                  mode 
 ``timing_deep``          as ``timing_bmc``                                 bounded      10
 ``timing_prove``         as ``timing_bmc``, with the induction step        k-induction  10
 ``refresh_prove``        ``thb_refresh``, free TEMP, idle flags, bank      k-induction  20
-                         state and queued banks, maintenance grants
-                         within the urgency bound
+                         state and queued banks, free scheduler ACTs
+                         that the ACT hold stops, maintenance grants
+                         within the urgency bound and REFSBs at tRREFD
+                         from the last ACT
 ``sched_bmc``            ``thb_sched`` of PC0, free requests on two rows   bounded      9
                          and two columns, free issue
 ``fe_bmc``               ``thb_axi_fe`` with 4-entry buffers, an AXI       bounded      12
@@ -86,8 +88,9 @@ time limit of 600 s. The bounded front end tasks run in the ``abc bmc3``
 engine, which reaches these depths several times faster than the SMT engine.
 
 Each job also has a cover task that reaches the interesting cases (a fifth ACT
-that waits for tFAW, an urgent refresh in each mode, a forwarded read, a
-two-beat burst, the last of eight read bursts, a burst whose two lines go to
+that waits for tFAW, an urgent refresh in each mode, an ACT request stopped
+by the ACT hold of an urgent REFSB, a forwarded read, a two-beat burst, the
+last of eight read bursts, a burst whose two lines go to
 both pseudo-channels, a full ROB, a full AR queue while the ROB is full, and a
 read of the line and ID of a write after its B).
 
@@ -167,6 +170,19 @@ close waits at most tCCD / 2 + 2 cycles and that the target of a busy per-bank
 unit is still owed in its round. With these invariants a window of 20
 cycles, which holds a tick and the U slots after it, closes the induction, and
 the proof covers every refresh round, not only the first.
+
+The harness also stands for the scheduler ACTs of each pseudo-channel, as a
+free request in every cycle that issues unless the unit's ACT hold is high. A
+REFSB is granted only when no ACT of its pseudo-channel issues in its cycle or
+the ceil((tRREFD + 1) / 2) - 1 cycles before, and it is granted at the latest
+once that spacing holds and its own bank allows it: ceil(tRP / 2) cycles after
+the unit's PRE, or ceil((Y + tRP) / 2) cycles after the request when the target
+was found closed. ACTs in every cycle, which the harness allows, starve a
+REFSB with tRREFD of 2 slots as ACTs every 6 slots starve one of 7. The
+harness checks the wait counter of each unit and the two loaded waits against
+these times, and that a candidate of the power manager is a power command or a
+PREA, so that a stale REFSB of the power manager cannot start the induction.
+With the hold forced low the task fails, and with it the U bound holds.
 
 The bounded proofs state the derivation of their depth in their ``.sby`` file.
 The scheduler harness has no device timing, because issue is a free input, so

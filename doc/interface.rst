@@ -483,6 +483,16 @@ completes. The banks are closed and the refresh is issued. Every urgent refresh 
 the next interval ends, so the debt always stays within
 ``-PULL_IN <= debt <= POSTPONE``.
 
+In per-bank mode an urgent REFSB also holds back every ACT of its
+pseudo-channel until it has issued, because ACTs to other banks spaced closer
+than tRREFD, which tRRD and tFAW can allow, would otherwise keep it out. The
+hold starts once the rules of the REFSB's own bank allow it, counted
+conservatively: tRP after the refresh manager's PRE to the bank, or Y + tRP
+(with Y as in `Age cap`_) after the wait of tCCD plus two cycles that follows
+the block when the bank was already closed, because an RDA or WRA may still
+precharge it. The hold never applies to a REF, to a REFSB that is not urgent or
+to the other pseudo-channel.
+
 In per-bank mode every bank of a pseudo-channel is refreshed once in each round
 of NUM_BANKS REFSB commands before any bank is refreshed again. A round starts
 when ``STATUS.INIT_DONE`` is set and is kept through power-down, self-refresh
@@ -527,10 +537,11 @@ take turns. The time from urgency to the refresh is at most
 
 U = max(tRAS, tCCD + max(tRTP, WL + 2 + tWR)) + tRP + F + tCCD + 17
 
-slots, where F is tRFC in all-bank mode and tRREFD in per-bank mode. The last
-two terms are the controller's own delay. They cover the wait of tCCD plus two
-cycles after the banks are blocked, the maintenance candidate register and the
-turns of two urgent pseudo-channels. Software must keep U below the shortest
+slots, where F is tRFC in all-bank mode and tRREFD in per-bank mode. In
+per-bank mode a single tRREFD suffices because of the ACT hold described
+above. The last two terms are the controller's own delay. They cover the wait
+of tCCD plus two cycles after the banks are blocked, the maintenance candidate
+register and the turns of two urgent pseudo-channels. Software must keep U below the shortest
 interval that the TEMP table can select. With the reference timing set in
 all-bank mode U is 357 slots against a shortest interval of 828 at the rate of
 4. In per-bank mode with 16 banks U is 66 slots, which allows rates up to 2
@@ -789,8 +800,9 @@ writes.
 Row commands serve the oldest requests. The ACT is offered for the oldest
 request whose bank is closed and whose bank rules (tRP, tRC and the refresh
 times) allow an ACT within two cycles, and it opens that request's row. The
-offer is kept while only tRRD, tRREFD, tFAW or the row bus hold it back, so it
-issues in the first slot the rules allow. The PRE is offered for the oldest
+offer is kept while only tRRD, tRREFD, tFAW, the row bus or the ACT hold of an
+urgent REFSB (see `Refresh`_) hold it back, so it issues in the first slot that
+the rules and the hold allow. The PRE is offered for the oldest
 request whose bank is open to another row, when no ready request hits that row
 and no column command to the bank has been chosen. For this rule a read counts
 only in read mode, a write only in write mode and while it holds a staging
@@ -854,11 +866,15 @@ Y = max(tRAS, tCCD + max(tRTP, WL + 2 + tWR)) the time to close a bank. With the
 reference timing set the bounds are 83 cycles for a read and 160 for a write.
 The write term covers the staging registers held by younger writes and, in ECC
 mode, their RMW reads. With refresh enabled, each REF or REFSB of the
-pseudo-channel in the interval adds U slots (see `Refresh`_), except that a
-REFSB to the bank of R adds U - tRREFD + tRFCSB slots, because the ACT of R
-then waits tRFCSB where an ACT to another bank waits tRREFD. A REFSB starts on
-a bank that holds a request only at urgency, when no bank still owed in the
-round is free.
+pseudo-channel adds U slots (see `Refresh`_), except that a REFSB to the bank
+of R adds U - tRREFD + tRFCSB slots, because the ACT of R then waits tRFCSB
+where an ACT to another bank waits tRREFD. A refresh command counts when it is
+carried up to the first column command of R and no earlier than cycle
+a - ceil(T / 2), where T is the time for which it keeps the ACT of R out: tRFC
+for a REF, tRFCSB for a REFSB to the bank of R and tRREFD for any other REFSB.
+A refresh carried shortly before cycle a therefore counts as well. A REFSB
+starts on a bank that holds a request only at urgency, when no bank still owed
+in the round is free.
 
 The write term is the wait of R for a staging register while younger writes
 hold all twelve, followed by the opening of its own row. From cycle a, R is
@@ -904,7 +920,8 @@ case                                                 outcome
 ===================================================  ================================================================
 requests of one AXI ID                               R in AR order per ID, B in AW order
 refresh against traffic                              at urgency, new ACTs and new lines to the banks concerned wait,
-                                                     and a started line completes first
+                                                     and a started line completes first, and in per-bank mode every
+                                                     ACT of the pseudo-channel waits from the hold of `Refresh`_ on
 TEMP change while refreshes are postponed            new interval from the next cycle, debt kept, limits still hold
 CATTRIP against requests in flight                   accepted requests complete, the window of `Catastrophic
                                                      temperature`_ decides for the two cycles at the edge
