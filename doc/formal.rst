@@ -182,7 +182,9 @@ REFSB with tRREFD of 2 slots as ACTs every 6 slots starve one of 7. The
 harness checks the wait counter of each unit and the two loaded waits against
 these times, and that a candidate of the power manager is a power command or a
 PREA, so that a stale REFSB of the power manager cannot start the induction.
-With the hold forced low the task fails, and with it the U bound holds.
+With the hold forced low, the induction step fails on the urgency check and a
+bounded run of 40 cycles reaches a debt past ``POSTPONE`` at step 34. With the
+hold the task passes, so the U bound covers it.
 
 The bounded proofs state the derivation of their depth in their ``.sby`` file.
 The scheduler harness has no device timing, because issue is a free input, so
