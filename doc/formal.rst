@@ -227,6 +227,17 @@ task               result    time    reached
 In an earlier run under a heavier load, ``timing_deep`` (then the default
 timing task) reached step 7 of 10 within its 600 s.
 
+The timing tasks were run again on their own, with SymbiYosys and without the
+time limit, on the engine as it now stands and on the same machine under a load
+average of 25 to 65. ``timing_bmc`` passed at depth 7 in 287 s (110 s of
+processor time), and ``timing_cover`` reached every case in 478 s.
+``timing_deep`` passed the first 9 of its 10 cycles in 37 minutes and had not
+decided the tenth after 25 more minutes, so the table is proved bounded at 9
+cycles. Nine cycles leave 14 slots of commands after the two load cycles, which
+hold every rule of up to 12 slots, but not the 14-slot WRA to ACT chain or a
+second full tFAW window. The base case of ``timing_prove`` passed 8 cycles in 23
+minutes, and its induction step had not decided after 48 minutes.
+
 The induction step of ``timing_prove``, run on its own under that load,
 had not decided after 18 minutes. ``fe_bound`` reached
 step 13 of 20 in 27 minutes. With the planted fault of an urgent refresh that

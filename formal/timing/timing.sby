@@ -5,11 +5,11 @@
 # The longest rule at formal size is a WRA, its auto-precharge and tRP, WL + 2 + tWR + tRP = 14
 # slots or 7 cycles, and the engine registers the delays it derives from the registers in two
 # stages. Ten cycles hold both and the cycle of the check, and also two tFAW windows of 8 slots.
-# deep checks the first 10 cycles from reset, but did not finish within the time limit (step 7
-# after 6 minutes), so the default bmc task stops at 7 cycles. After the two load cycles that
-# leaves 10 slots of commands, one tFAW window and the rules of up to 8 slots, but not the 14-slot
-# WRA to ACT chain or a second tFAW window. prove adds the induction step at
-# k = 10, which did not finish either. deep and prove are not default tasks.
+# deep checks the first 10 cycles from reset, but does not finish within the time limit (without
+# it, 9 cycles passed in 37 minutes on a loaded machine), so the default bmc task stops at 7
+# cycles. After the two load cycles that leaves 10 slots of commands, one tFAW window and the rules
+# of up to 8 slots, but not the 14-slot WRA to ACT chain or a second tFAW window. prove adds the
+# induction step at k = 10, which did not finish either. deep and prove are not default tasks.
 [tasks]
 bmc default
 deep
