@@ -25,6 +25,7 @@ package tb_env_pkg;
     `include "tb_tests_stream.svh"
     `include "tb_tests_cover.svh"
     `include "tb_tests_review.svh"
+    `include "tb_tests_review2.svh"
   endclass
 
   tb_env env = new();

@@ -289,6 +289,7 @@ task run_test(string name);
     "test_dr26_staging_holders": test_dr26_staging_holders();
     "test_review_stress": test_review_stress();
     "test_sre_wait_requests": test_sre_wait_requests();
+    "test_dr27_act_pre_alternation": test_dr27_act_pre_alternation();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");
