@@ -290,6 +290,9 @@ task run_test(string name);
     "test_review_stress": test_review_stress();
     "test_sre_wait_requests": test_sre_wait_requests();
     "test_dr27_act_pre_alternation": test_dr27_act_pre_alternation();
+    "test_dr28_refresh_before_aged": test_dr28_refresh_before_aged();
+    "test_dr29_write_stall_after_refsb": test_dr29_write_stall_after_refsb();
+    "test_dr30_refsb_behind_acts": test_dr30_refsb_behind_acts();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");

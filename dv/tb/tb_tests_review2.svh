@@ -236,3 +236,290 @@ task test_dr27_act_pre_alternation();
   staged_write_in_read_mode();
   aged_write_without_register();
 endtask
+
+// DR-28: an urgent refresh carried just before a read becomes aged. Every refresh is urgent at
+// the debt rise, and the read R to row 300 becomes aged at a sweep of offsets from the rise. A
+// hit stream to row 100 of its bank starts 20 cycles before R, so that R waits while every older
+// read is done. In per-bank mode R goes to the last bank owed in the round. The bound is taken as
+// the specification words it now: only the refreshes carried from cycle a on count, so a refresh
+// in cycle a - 1 adds nothing.
+int refresh_just_before;
+bit hit_stream_on;
+
+task hit_stream_reads(int bank);
+  int n;
+  n = 0;
+  while (hit_stream_on) begin
+    send_read(make_burst(1'b0, (n % 4 == 3) ? 3 : 0, line_address(1'b0, bank, 100, $urandom_range(
+                         0, 15)) + 32 * $urandom_range(0, 1), 0, 5, BURST_INCR));
+    n++;
+    while (ar_queue.size() > 1) @(posedge vif.clk);
+  end
+endtask
+
+task aged_after_refresh(bit per_bank, int offsets[$]);
+  string mode;
+  mode = per_bank ? $sformatf("per-bank, tRFCSB %0d", timing.trfcsb) : "all-bank";
+  foreach (offsets[k]) begin
+    tb_burst aged_burst;
+    tb_line_request aged;
+    longint aged_cycle;
+    longint latest;
+    int latest_bank;
+    int bank;
+    string what;
+    what = $sformatf("%s, read aged %0d cycles after the rise", mode, offsets[k]);
+    bank = 5;
+
+    // per-bank: the round comes down to one bank
+    if (per_bank) begin
+      int waited;
+      int owed;
+      waited = 0;
+      owed = 0;
+      while (waited < 8000) begin
+        owed = 0;
+        for (int b = 0; b < num_banks; b++) if (!rules.refreshed_in_round[0][b]) begin
+          owed++;
+          bank = b;
+        end
+        if (owed == 1) break;
+        @(posedge vif.clk);
+        waited++;
+      end
+      expect_true(owed == 1, {what, ": the round never came down to one bank"});
+    end
+    wait_phase(0, offsets[k] - age_cap - 2 - 20, 2);
+    hit_stream_on = 1'b1;
+    fork
+      hit_stream_reads(bank);
+    join_none
+    repeat (20) @(posedge vif.clk);
+    aged_burst = make_burst(1'b0, 1, line_address(1'b0, bank, 300 + k, 7), 0, 6, BURST_INCR);
+    send_read(aged_burst);
+    wait_accepted(aged_burst);
+    aged = request_of(aged_burst);
+    expect_true(aged != null, {what, ": no line request"});
+    if (aged != null) begin
+      aged_first_command(aged, longint'(aged_burst.t_request) + 2, what, per_bank);
+
+      // the latest refresh of the PC carried before cycle a
+      aged_cycle = longint'(aged_burst.t_request) + 2 + age_cap;
+      latest = -1;
+      latest_bank = -1;
+      foreach (refresh_slots[0][i]) begin
+        if (refresh_slots[0][i] < 2 * aged_cycle && refresh_slots[0][i] > latest) begin
+          latest = refresh_slots[0][i];
+          latest_bank = refresh_banks[0][i];
+        end
+      end
+      $display("%s: bank %0d, latest %s before cycle a in cycle a - %0d, first column command at a + %0d",
+               what, bank, per_bank ? $sformatf("REFSB (bank %0d)", latest_bank) : "REF",
+               aged_cycle - latest / 2, aged.first_slot / 2 - aged_cycle);
+      if (latest >= 0 && aged_cycle - latest / 2 <= ((per_bank ? timing.trfcsb : timing.trfc) + 1) / 2
+          && (!per_bank || latest_bank == bank) && aged.first_slot / 2 >= aged_cycle)
+        refresh_just_before++;
+    end
+    hit_stream_on = 1'b0;
+    wait_idle(6000, what);
+  end
+endtask
+
+task test_dr28_refresh_before_aged();
+  int offsets[$];
+  int cases;
+  refresh_just_before = 0;
+  cases = 0;
+
+  // all-bank
+  default_settings();
+  refresh_postpone = 1;
+  refresh_pull_in = 0;
+  age_cap = 64;
+  apply_reset(10);
+  initialize();
+  order.start(age_cap, 1'b0);
+  start_response_watch();
+  offsets = '{2, 6, 10, 14, 15, 16, 18, 22, 26, 30, 40};
+  cases += offsets.size();
+  aged_after_refresh(1'b0, offsets);
+
+  // per-bank, REFSB to the read's own bank, reference tRFCSB and the 600 slots of DR-23
+  for (int setting = 0; setting < 2; setting++) begin
+    default_settings();
+    refresh_per_bank = 1'b1;
+    refresh_postpone = 1;
+    refresh_pull_in = 0;
+    age_cap = 64;
+    if (setting == 1) timing.trfcsb = 600;
+    apply_reset(10);
+    initialize();
+    order.start(age_cap, 1'b0);
+    start_response_watch();
+    offsets = '{2, 6, 10, 14, 15, 18, 26};
+    cases += offsets.size();
+    aged_after_refresh(1'b1, offsets);
+  end
+  $display("refresh carried within half its tRFC or tRFCSB before cycle a, read still waiting at a: %0d of %0d runs",
+           refresh_just_before, cases);
+  expect_true(refresh_just_before > 0, "no refresh was carried just before a read became aged");
+endtask
+
+// DR-29: per-bank mode, write mode, staged writes to open rows of four banks, then twelve writes
+// to the last bank owed in the round and more writes to the four banks. Every refresh is urgent
+// at the debt rise, and the traffic starts at a sweep of offsets from it. While a write to one of
+// the four banks waits, a gap without a WR of PC0 longer than a register's turnaround (8 cycles,
+// section Age cap) and the selection bound P means that the writes to the refreshed bank held
+// every staging register. The gap is measured until a REFSB to another bank is carried.
+int longest_write_gap;
+
+task write_stall_run(int offset);
+  int last_bank;
+  int others[4];
+  int owed;
+  int waited;
+  int gap;
+  int gap_limit;
+  longint gap_end;
+  longint first_write;
+  longint refsb_cycle;
+  bit measuring;
+  bit done;
+  string what;
+  default_settings();
+  refresh_per_bank = 1'b1;
+  refresh_postpone = 1;
+  refresh_pull_in = 0;
+  apply_reset(10);
+  initialize();
+  order.start(age_cap, 1'b0);
+  gap_limit = 8 + order.window;
+
+  // the round comes down to one bank
+  waited = 0;
+  owed = 0;
+  last_bank = -1;
+  while (waited < 8000) begin
+    owed = 0;
+    for (int b = 0; b < num_banks; b++) if (!rules.refreshed_in_round[0][b]) begin
+      owed++;
+      last_bank = b;
+    end
+    if (owed == 1) break;
+    @(posedge vif.clk);
+    waited++;
+  end
+  expect_true(owed == 1, "the round never came down to one bank");
+  for (int i = 0; i < 4; i++) others[i] = (last_bank + 1 + i) % num_banks;
+  what = $sformatf("writes to bank %0d after its REFSB, traffic %0d cycles from the rise", last_bank,
+                   offset);
+  for (int i = 0; i < 4; i++) read_line(line_address(1'b0, others[i], 20, 15), 1);
+  wait_idle(2000, {what, ", row opening reads"});
+  expect_true(!rules.refreshed_in_round[0][last_bank], {what, ": the owed bank was refreshed early"});
+
+  wait_phase(0, offset, 2);
+  for (int i = 0; i < 12; i++) write_line(line_address(1'b0, others[i % 4], 20, i / 4), 2);
+  for (int i = 0; i < 12; i++) write_line(line_address(1'b0, last_bank, 40, i), 3);
+  for (int i = 0; i < 24; i++) write_line(line_address(1'b0, others[i % 4], 20, 3 + i / 4), 4);
+
+  gap = 0;
+  gap_end = -1;
+  first_write = -1;
+  refsb_cycle = -1;
+  measuring = 1'b1;
+  done = 1'b0;
+  longest_write_gap = 0;
+  waited = 0;
+  while (!axi_idle() && waited < 6000) begin
+    bit wrote;
+    bit other_waiting;
+    @(negedge vif.clk);
+    waited++;
+    wrote = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      thb_col_slot_t column;
+      thb_row_slot_t row;
+      column = vif.phy_req.col[s];
+      row = vif.phy_req.row[s];
+      if (column.cmd inside {COL_WR, COL_WRA} && column.pc == 1'b0) wrote = 1'b1;
+      if (row.cmd == ROW_REFSB && row.pc == 1'b0) begin
+        if (int'(row.bank) == last_bank) refsb_cycle = longint'(cycle) - 1;
+        else measuring = 1'b0;
+      end
+    end
+    other_waiting = 1'b0;
+    foreach (order.writes[0][i])
+    if (order.writes[0][i].location.bank != last_bank && order.writes[0][i].first_slot < 0)
+      other_waiting = 1'b1;
+    if (wrote && first_write < 0) first_write = longint'(cycle) - 1;
+    if (wrote) gap = 0;
+    else if (measuring && first_write >= 0 && other_waiting) begin
+      gap++;
+      if (gap > longest_write_gap) begin
+        longest_write_gap = gap;
+        gap_end = longint'(cycle) - 1;
+      end
+    end
+  end
+  wait_idle(6000, what);
+  $display("%s: REFSB to bank %0d in cycle %0d, first WR %0d, longest gap without a WR while writes to other banks waited %0d cycles ending in cycle %0d, limit %0d",
+           what, last_bank, refsb_cycle, first_write, longest_write_gap, gap_end, gap_limit);
+  expect_true(refsb_cycle >= 0, {what, ": no REFSB to the owed bank during the traffic"});
+  expect_true(longest_write_gap <= gap_limit, $sformatf(
+              "%s: no WR for %0d cycles while writes to other banks waited, limit %0d", what,
+              longest_write_gap, gap_limit));
+  for (int i = 0; i < 12; i++) read_line(line_address(1'b0, last_bank, 40, i), 5);
+  wait_idle(4000, {what, ", read back"});
+  check_device_image();
+endtask
+
+task test_dr29_write_stall_after_refsb();
+  int offsets[$];
+  offsets = '{-16, -10, -4, 2, 8};
+  foreach (offsets[k]) write_stall_run(offsets[k]);
+endtask
+
+// DR-30: per-bank mode, adaptive paging, one single-atom read every 3 cycles to banks 0 to 14 of
+// PC0 in turn, each to a new row, so that an ACT issues every 6 slots and bank 15 is never used.
+// The checker fails any debt past POSTPONE, and the worst debt is checked here as well.
+task test_dr30_refsb_behind_acts();
+  longint unsigned acts_before;
+  int reads;
+  int bank15_refreshes;
+  bit [31:0] status;
+  bit running;
+  default_settings();
+  refresh_per_bank = 1'b1;
+  page_policy = PAGE_ADAPTIVE;
+  refresh_enable = 1'b1;
+  apply_reset(10);
+  initialize();
+  order.start(age_cap, 1'b0);
+  start_response_watch();
+  reads = 2400;
+  running = 1'b1;
+  worst_debt[0] = 0;
+  worst_debt[1] = 0;
+  fork
+    track_debt(running);
+    begin
+      for (int i = 0; i < reads; i++) begin
+        send_read(make_burst(1'b0, i % 8, line_address(1'b0, i % 15, 20 + i / 15, i % 16) +
+                             32 * (i % 2), 0, 5, BURST_INCR));
+        repeat (3) @(posedge vif.clk);
+      end
+      wait_idle(8000, "reads every 3 cycles");
+      running = 1'b0;
+    end
+  join
+  reg_read(REG_STATUS, status);
+  bank15_refreshes = 0;
+  foreach (refresh_banks[0][i]) if (refresh_banks[0][i] == 15) bank15_refreshes++;
+  $display(
+      "reads every 3 cycles to banks 0 to 14: %0d REFSBs on PC0, %0d of them to bank 15, worst debt %0d (checker %0d), POSTPONE %0d, STATUS %h",
+      refresh_banks[0].size(), bank15_refreshes, worst_debt[0], rules.max_debt_seen[0],
+      refresh_postpone, status);
+  expect_true(rules.max_debt_seen[0] <= refresh_postpone && worst_debt[0] <= refresh_postpone,
+              $sformatf("refresh debt of PC0 reached %0d, POSTPONE %0d", rules.max_debt_seen[0],
+                        refresh_postpone));
+endtask
