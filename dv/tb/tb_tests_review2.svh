@@ -36,9 +36,10 @@ task check_not_starved(tb_line_request request, longint entry, string what);
 endtask
 
 // DR-27, read mode: a staged write W to row 5 of bank 2 and younger reads to row 9 of the closed
-// bank. A light hit stream to bank 7 keeps reads waiting, so read mode holds. W itself may wait
-// for the age cap, which the mode rules allow, so only the reads are checked for starvation.
-task staged_write_in_read_mode();
+// bank. A light hit stream to bank 7 keeps reads waiting, so read mode holds. The reads follow W
+// closely, or once W has had time for its ACT. W itself may wait for the age cap, which the mode
+// rules allow, so only the reads are checked for starvation.
+task staged_write_in_read_mode(int delay);
   tb_burst write_burst;
   tb_burst read_bursts[$];
   tb_line_request write_request;
@@ -49,7 +50,8 @@ task staged_write_in_read_mode();
   int pres;
   bit stream_done;
   string what;
-  what = "staged write and younger reads to another row in read mode";
+  what = $sformatf("staged write and younger reads to another row in read mode, reads %0d cycles behind",
+                   delay);
   default_settings();
   refresh_enable = 1'b0;
   age_cap = 1000;
@@ -77,7 +79,7 @@ task staged_write_in_read_mode();
       while (w_queue.size() != 0) @(negedge vif.clk);
       write_entry = longint'(cycle);
       write_request = request_of(write_burst);
-      repeat (2) @(posedge vif.clk);
+      repeat (delay) @(posedge vif.clk);
       for (int i = 0; i < 4; i++) begin
         read_bursts.push_back(make_burst(1'b0, 3, line_address(1'b0, 2, 9, i), 0, 6, BURST_INCR));
         send_read(read_bursts[i]);
@@ -233,7 +235,8 @@ task aged_write_without_register();
 endtask
 
 task test_dr27_act_pre_alternation();
-  staged_write_in_read_mode();
+  staged_write_in_read_mode(2);
+  staged_write_in_read_mode(40);
   aged_write_without_register();
 endtask
 
