@@ -145,6 +145,8 @@ module thb_sched_queue
   logic [QD-1:0]                      act_ready_q;
   logic [QD-1:0]                      pre_ready_q;
   logic [QD-1:0]                      stg_ready_q;
+  logic [QD-1:0]                      stg_held_q;
+  logic                               stg_free_any_q;
   logic [QD-1:0]                      aged_ready_q;
   logic [QD-1:0]                      precharge_ok_q;
 
@@ -300,11 +302,30 @@ module thb_sched_queue
     end
   end
 
+  // A refreshed bank takes no ACT until tRFCSB (tRFC) after its refresh. Until act_soon returns,
+  // its writes are loaded only when no other write waits, or they could take every staging
+  // register while other banks are written. An aged write is not held.
+  logic [NB-1:0] refresh_hold;
+
+  if (WRITE) begin : g_refresh_hold
+    logic [NB-1:0] refresh_hold_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) refresh_hold_q <= '0;
+      else refresh_hold_q <= ref_block | (refresh_hold_q & ~act_soon & ~bank_open);
+    end
+
+    assign refresh_hold = refresh_hold_q;
+  end else begin : g_no_refresh_hold
+    assign refresh_hold = '0;
+  end
+
   // ready stage
   logic [QD-1:0] col_ready_d;
   logic [QD-1:0] act_ready_d;
   logic [QD-1:0] pre_ready_d;
   logic [QD-1:0] stg_ready_d;
+  logic [QD-1:0] stg_held_d;
   logic [QD-1:0] aged_ready_d;
   logic [QD-1:0] precharge_ok_d;
 
@@ -386,6 +407,7 @@ module thb_sched_queue
           & ~keep_bank[bank_q[e]] & ~entry_block[e];
       stg_ready_d[e] = WRITE & live[e] & ~staged_q[e] & ~wait_q[e] & ~entry_blocked[e]
           & ~entry_block[e];
+      stg_held_d[e] = refresh_hold[bank_q[e]] & ~aged_q[e];
       aged_ready_d[e] = entry_aged[e] & ~wait_q[e];
       precharge_ok_d[e] = ~two_hit_bank[bank_q[e]];
     end
@@ -397,6 +419,8 @@ module thb_sched_queue
       act_ready_q <= '0;
       pre_ready_q <= '0;
       stg_ready_q <= '0;
+      stg_held_q <= '0;
+      stg_free_any_q <= 1'b0;
       aged_ready_q <= '0;
       precharge_ok_q <= '0;
     end else begin
@@ -404,6 +428,8 @@ module thb_sched_queue
       act_ready_q <= act_ready_d;
       pre_ready_q <= pre_ready_d;
       stg_ready_q <= stg_ready_d;
+      stg_held_q <= stg_held_d;
+      stg_free_any_q <= |(stg_ready_d & ~stg_held_d);
       aged_ready_q <= aged_ready_d;
       precharge_ok_q <= precharge_ok_d;
     end
@@ -461,6 +487,8 @@ module thb_sched_queue
 
   // pick stage
   logic [QD-1:0] stg_request;
+  logic [QD-1:0] stg_free;
+  logic [QD-1:0] stg_pick;
   logic [QD-1:0] col_grant;
   logic [QD-1:0] act_grant;
   logic [QD-1:0] pre_grant;
@@ -489,9 +517,14 @@ module thb_sched_queue
       act_request[e] = act_ready_q[e] & live[e] & act_bank_ok[bank_q[e]];
       pre_request[e] = pre_ready_q[e] & live[e] & pre_bank_ok[bank_q[e]];
       stg_request[e] = stg_ready_q[e] & live[e] & ~staged_q[e];
+      stg_free[e] = stg_request[e] & ~stg_held_q[e];
       aged_request[e] = aged_ready_q[e] & live[e] & ~wait_q[e] & ~blocked_q[e];
     end
   end
+
+  // Writes to a bank in its refresh wait go last. The choice is made in the ready stage to keep
+  // the stage pick short, so a write loaded in the last cycle can leave the pick empty once.
+  assign stg_pick = stg_free_any_q ? stg_free : stg_request;
 
   thb_sched_oldest #(
       .DEPTH(QD)
@@ -526,7 +559,7 @@ module thb_sched_queue
   thb_sched_oldest #(
       .DEPTH(QD)
   ) u_stg_oldest (
-      .request(stg_request),
+      .request(stg_pick),
       .older  (older),
       .outside('0),
       .grant  (stg_grant),
@@ -652,6 +685,9 @@ module thb_sched_queue
   if (WRITE) begin : g_write_checks
     wr_issue_staged :
     assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> staged_q[issue_index]);
+
+    refresh_held_last :
+    assert property (@(posedge clk) disable iff (!rst_n) |(stg_grant & stg_held_q) |-> stg_free == '0);
   end
 
   stage_once :
