@@ -103,7 +103,8 @@ thb_sched_insert     predecessor and forward decision, same-cycle order, queue c
                      ready signals
 thb_sched_queues     read and write queue, cross order, registered per-bank summaries and
                      ``bank_queued``
-thb_sched_queue      one queue: entries, age matrix, ready stage and the picks of each queue
+thb_sched_queue      one queue: entries, age matrix, ready stage and the picks of each queue,
+                     and the refresh hold of the write queue
 thb_sched_cross      order between read and write entries
 thb_sched_oldest     oldest-first grant over one request vector
 thb_sched_mode       read and write modes, watermarks and the hold of the aged mode
@@ -163,17 +164,24 @@ column command every cycle. A request inserted into an empty queue is loaded
 straight into the candidate register, unless its line has a pending
 predecessor.
 
-The ACT pick takes the oldest request whose bank is closed, is not blocked for
-refresh and has ``act_soon`` set. An ACT offer is held while only limits of the
-pseudo-channel or channel block it (tRRD, tRREFD, tFAW, the row bus). It is
-replaced if its own bank becomes blocked or no longer needs it. An ACT
-therefore leaves in the first slot the timing engine allows. The PRE candidate
-is a bank open to a row that no request able to issue hits and that the oldest
-waiting request needs. A read counts in read mode, a write in write mode once
-it holds a staging register, a write with RMW reads due in either mode, and no
-request that the age cap blocks. A write that waits for a staging register
-therefore never keeps a row open against the writes that hold one, and younger
-hits never keep a row open against the aged owner of the bank. The PRE
+The ACT and PRE picks count the same requests. A read counts in read mode, a
+write in write mode once it holds a staging register, a write with RMW reads
+due in either mode, and no request that the age cap blocks. The ACT pick takes
+the oldest request that counts whose bank is closed, is not blocked for
+refresh and has ``act_soon`` set. In write mode it also takes a write that
+waits for a staging register, if no register holder waits for its bank, so
+that the row is open by the time the write is loaded. An ACT offer is held
+while only limits of the pseudo-channel or channel block it (tRRD, tRREFD,
+tFAW, the row bus), also across a change of mode. It is replaced if its own
+bank becomes blocked or open. An ACT therefore leaves in the first slot the
+timing engine allows. The PRE candidate is a bank open to a row that no
+request that counts hits and that the oldest waiting request that counts
+needs. A write that waits for a staging register therefore never keeps a row
+open against the writes that hold one, and younger hits never keep a row open
+against the aged owner of the bank. In write mode a row opened for a waiting
+write is closed only for a register holder of the bank, which also stops
+further ACTs for the waiting writes, so a bank cannot alternate between ACT and
+PRE. The PRE
 candidate is never a bank with a column candidate or with a line half issued.
 
 A line's column commands go out on consecutive column turns of the
@@ -249,8 +257,12 @@ Each pseudo-channel has twelve staging registers in the command path. The
 scheduler loads an idle one for the oldest write whose chain predecessor has
 issued, whose bank has no older aged request and whose bank is not blocked for
 a refresh (``ref_block``), and never loads the same register in two
-consecutive cycles. Writes to a bank under refresh wait for the block to end,
-so they cannot hold every register while the writes to other banks stall. In ECC
+consecutive cycles. Writes to a bank under refresh wait for the block to end.
+The write queue then keeps the bank in a refresh hold until ``act_soon`` of
+the bank rises (tRFCSB or tRFC after the refresh) or the bank is open. While
+the hold lasts, its writes that are not aged go to the stage pick only when no
+other write is ready for it. They cannot take the registers that the writes to
+other banks wait for, and an aged write keeps the form of its latency bound. In ECC
 mode the atoms that are not full are merge atoms. For each, an RMW read (a RD
 tagged with the staging register) is offered. A WR is offered only when its
 staging register is ready. Staging never waits for a write that cannot issue,

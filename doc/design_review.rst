@@ -335,11 +335,25 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        every ACT of bank 3. No register is released, R stays free to issue, the
        hold for R never ends, and the aging of Q does not change the mode.
      - livelock until the age cap, deadlock with an aged write waiting
-     - Proposed, not done: the ACT pick counts the same requests as the PRE hit
-       test (a read in read mode, a write in write mode while it holds a
-       staging register, a write with RMW reads due in either mode), so a row
-       is opened only for a request that counts as a hit once it is open.
-     - not yet
+     - Not reproduced. The ACT pick of the RTL already takes only entries that
+       count in the PRE hit test (``entry_eligible`` in ``thb_sched_queue``),
+       so W gets no ACT in read mode and a read gets none in write mode. The
+       interface specification said that the ACT serves the oldest request in
+       either mode. It now names the requests that count for both commands,
+       and the two ACTs that may open a row for a request that does not count:
+       an offer kept across a change of mode, and in write mode the ACT for a
+       write that waits for a staging register in a bank for which no register
+       holder waits. Neither repeats, because in write mode such a row is
+       closed only for a register holder of the bank, which stops those ACTs.
+       In the test, bank 2 took 1 ACT and no PRE before its first column
+       command, each read issued its first RD within 19 cycles of entering, and
+       W waited in read mode until it aged, as the mode rules allow. In the
+       deadlock form Q issued in cycle 10806 and R in 10939, against its bound
+       of 11453. The RTL before and after the DR-29 change gave the same
+       figures.
+     - ``test_dr27_act_pre_alternation`` (W staged in read mode with the reads
+       2 and 40 cycles behind it, and the deadlock form under a per-bank
+       REFSB)
    * - DR-28
      - All-bank mode, reference timing set. An urgent REF of the pseudo-channel
        of R is carried in cycle a - 1, and R, a read, becomes aged in cycle a
@@ -371,11 +385,24 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        interface specification (section Selection order) states that this
        cannot happen.
      - spec contradiction (write stall)
-     - Proposed, not done: keep a bank held for staging until tRFCSB after its
-       REFSB (tRFC after a REF), except for an aged write, which is still
-       loaded once the REFSB has issued, so that the write term of L keeps its
-       form.
-     - not yet
+     - Reproduced: with the traffic 10 and 4 cycles before and 2 and 8 cycles
+       after the debt rise, no WR of PC0 issued for 58, 52, 46 and 40 cycles
+       while writes to the other banks waited. Fixed in ``thb_sched_queue``.
+       After ``ref_block`` falls, the write queue keeps the bank in a refresh
+       hold until ``act_soon`` of the bank rises or the bank is open, and a
+       write to a held bank that is not aged goes to the stage pick only when
+       no other write is ready for it. An aged write is loaded once the REFSB
+       has issued, so the write term of L keeps its form. The longest gap fell
+       to 1 cycle (limit 21). The plain hold that was proposed, which loads
+       none of these writes until ``act_soon`` rises, also fixed the case but
+       lowered write streaming with per-bank refresh from 96.7% to 96.3%, and
+       to 95.1% with ECC, because the writes of the refreshed bank were then
+       loaded only just before their ACT. With the writes of a held bank taken
+       last, both stay at 96.7%. The interface specification (section
+       Selection order) and the architecture state the rule.
+     - ``test_dr29_write_stall_after_refsb`` (the owed bank's twelve writes
+       between writes to four open banks, at five offsets from the debt rise),
+       ``test_write_streaming``, ``test_write_streaming_ecc``
    * - DR-30
      - Per-bank mode, reference timing set, adaptive paging. PC0 gets one
        single-atom read every 3 cycles, to banks 0 to 14 in turn, each to a new

@@ -780,23 +780,35 @@ the timing rules. Writes are loaded into the staging registers oldest first,
 among the writes whose earlier requests to the line have all issued and whose
 bank is neither owned by an older aged request nor held for a refresh (from the
 start of a refresh sequence on the bank until its REF or REFSB has issued, see
-`Refresh`_). A write whose bank is held in this way is passed over, so writes
-to a bank under refresh never take every staging register while other banks
-could be written. The writes that hold a staging register issue oldest first
+`Refresh`_). A write whose bank is held in this way is passed over. After the
+REF or REFSB, until tRFC or tRFCSB has passed, a write to the bank that is not
+aged is loaded only when no other write can be loaded. A write to a bank under
+refresh therefore never
+takes a staging register that a write to another bank waits for, and an aged
+write is loaded as soon as the REF or REFSB has issued. The writes that hold a
+staging register issue oldest first
 among those that are ready. The read and write modes decide between reads and
 writes.
 
-Row commands serve the oldest requests. The ACT is offered for the oldest
-request whose bank is closed and whose bank rules (tRP, tRC and the refresh
-times) allow an ACT within two cycles, and it opens that request's row. The
-offer is kept while only tRRD, tRREFD, tFAW or the row bus hold it back, so it
-issues in the first slot the rules allow. The PRE is offered for the oldest
-request whose bank is open to another row, when no ready request hits that row
-and no column command to the bank has been chosen. For this rule a read counts
-only in read mode, a write only in write mode and while it holds a staging
-register (or in either mode while its RMW reads are due), and a request whose
-bank is owned by an older aged request never counts. A write that waits for a
-staging register or a blocked request therefore never holds a row open. For
+Row commands serve the oldest requests that can use the row. For the ACT and
+the PRE a read counts only in read mode, a write only in write mode and while
+it holds a staging register (or in either mode while its RMW reads are due),
+and a request whose bank is owned by an older aged request never counts. The
+ACT is offered for the oldest request that counts, whose bank is closed and
+whose bank rules (tRP, tRC and the refresh times) allow an ACT within two
+cycles, and it opens that request's row. In write mode a write that waits for
+a staging register also counts for the ACT, but only in a bank for which no
+write that holds a register waits. The offer is kept while only tRRD, tRREFD,
+tFAW or the row bus hold it back, so it issues in the first slot the rules
+allow, also when the mode has changed since it was made. The PRE is offered
+for the oldest request that counts whose bank is open to another row, when no
+ready request that counts hits that row and no column command to the bank has
+been chosen. A write that waits for a staging register or a blocked request
+therefore never holds a row open. A row is opened only for a request that
+counts as a hit once it is open, apart from the two cases above, and a PRE in
+write mode comes from a write that holds a register, which stops the ACTs for
+waiting writes to its bank. A bank therefore does not alternate between ACT
+and PRE while its requests wait. For
 two reads A older than B that need ACTs, if A's bank has allowed an ACT by its bank rules in every
 cycle from t - P - ceil(tFAW / 2) to t and B's ACT is carried in cycle t, then
 an ACT to A's bank was carried in an earlier cycle of that window, unless A's
