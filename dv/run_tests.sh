@@ -35,12 +35,12 @@ run_one() {
       esac
       ;;
   esac
-  local log=$BUILD/$tag.log
+  local log=$BUILD/$tag.log start=$SECONDS
   # shellcheck disable=SC2086
   timeout 900 $SIM -f "$files" $TOP_OPT "$top" $SEED_OPT "$seed" $state "$@" "+TEST=$name" >"$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log"; then
-    echo "PASS $tag"
+    echo "PASS $tag $((SECONDS - start)) s"
   else
     echo "FAIL $tag rc=$rc log=$log"
   fi
@@ -48,10 +48,21 @@ run_one() {
 }
 export -f run_one
 
-grep -vE '^\s*(#|$)' "$list" |
-  xargs -P "$JOBS" -I{} bash -c 'run_one {}' >"$BUILD/results.txt"
+started=$SECONDS
+grep -vE '^\s*(#|$)' "$list" >"$BUILD/list.txt"
+xargs -P "$JOBS" -I{} bash -c 'run_one {}' <"$BUILD/list.txt" >"$BUILD/results.txt"
 
 sort "$BUILD/results.txt"
+
+# every listed run must give exactly one verdict
+while read -r name seed params; do
+  tag="$name.$seed"
+  for param in $params; do tag="$tag.${param#-G}"; done
+  echo "$tag"
+done <"$BUILD/list.txt" | sort >"$BUILD/listed.txt"
+awk '$1 == "PASS" || $1 == "FAIL" { print $2 }' "$BUILD/results.txt" | sort >"$BUILD/answered.txt"
+missing=$(diff "$BUILD/listed.txt" "$BUILD/answered.txt" | grep -c '^[<>]')
+diff "$BUILD/listed.txt" "$BUILD/answered.txt" | sed -n 's/^< /FAIL no result: /p; s/^> /FAIL extra result: /p'
 
 passed=0
 failed=0
@@ -72,5 +83,6 @@ while read -r verdict tag rest; do
 done < <(grep -E '^(PASS|FAIL) ' "$BUILD/results.txt")
 
 echo "known failing tests: $known_failed"
-echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ] && [ $((passed + known_failed)) -gt 0 ]
+echo "$(wc -l <"$BUILD/list.txt") runs listed, $passed passed, $failed failed, $missing without one result" \
+  "in $((SECONDS - started)) s with $JOBS jobs"
+[ "$failed" -eq 0 ] && [ "$missing" -eq 0 ] && [ $((passed + known_failed)) -gt 0 ]

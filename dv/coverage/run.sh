@@ -91,6 +91,7 @@ count=$(wc -l < "$out/builds.txt")
 export build_jobs=$jobs
 xargs -P "$count" -L 1 bash -c 'build "$@"' _ < "$out/builds.txt" | tee "$out/built.txt"
 grep -q '^FAIL' "$out/built.txt" && fail "a coverage build failed"
+[ "$(grep -c '^built ' "$out/built.txt")" -eq "$count" ] || fail "$count builds listed, $(grep -c '^built ' "$out/built.txt") built"
 built=$(date +%s)
 
 # runs, the unit benches and the long tests first
@@ -101,6 +102,12 @@ awk '{ print $1 }' "$out/tests.txt" | sort -u | while read -r name; do
 done || exit 1
 xargs -P "$jobs" -L 1 bash -c 'run "$@"' _ < "$out/tests.txt" | sort > "$out/results.txt"
 cat "$out/results.txt"
+awk '{ print $1 "." $2 "." $3 }' "$out/tests.txt" | sort > "$out/listed.txt"
+awk '$1 == "PASS" || $1 == "FAIL" { print $2 }' "$out/results.txt" | sort > "$out/answered.txt"
+cmp -s "$out/listed.txt" "$out/answered.txt" || {
+  diff "$out/listed.txt" "$out/answered.txt"
+  fail "the coverage runs do not give one result each"
+}
 failed=0
 while read -r verdict tag _; do
   [ "$verdict" = FAIL ] || continue
