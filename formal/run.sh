@@ -41,17 +41,21 @@ for job in "$root"/formal/*/*.sby; do
     echo "${limit:-0} $job $task" >> "$list"
   done
 done
+started=$(date +%s)
 sort -rn "$list" | cut -d ' ' -f 2- | xargs -P "$parallel" -L 1 bash -c 'run_task "$@"' _
 
+passed=0
 failed=0
 while read -r job task; do
   label=$(basename "$job" .sby)_$task
   read -r status rest < "$out/$label.result" 2> /dev/null || { status=ERROR; rest=$label; }
   if [ "$status" = PASS ]; then
     echo "PASS $rest"
+    passed=$((passed + 1))
   else
     echo "FAIL $rest ($status, see $out/$label.log)"
-    failed=1
+    failed=$((failed + 1))
   fi
 done < <(cut -d ' ' -f 2- "$list")
-exit $failed
+echo "formal: $(wc -l < "$list") tasks, $passed passed, $failed failed in $(($(date +%s) - started)) s with $parallel jobs"
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
