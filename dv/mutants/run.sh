@@ -7,6 +7,7 @@ root=$(pwd)
 started=$(date +%s)
 mkdir -p "$BUILD"
 BUILD=$(cd "$BUILD" && pwd)
+rm -rf "$BUILD/proofs"
 
 fail() {
   echo "FAIL $*"
