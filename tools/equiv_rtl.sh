@@ -38,45 +38,66 @@ done
 
 mapfile -t reference_files < <(grep -vE '^\s*(#|//|$)' "$reference")
 mapfile -t candidate_files < <(grep -vE '^\s*(#|//|$)' "$candidate")
-gatesyn ref --top "$top" --ignore-assertions -o "$name/ref.v" --findings "$name/ref.findings" \
-  "${reference_files[@]}" > "$name/ref.log" 2>&1 || { tail -5 "$name/ref.log"; exit 5; }
-gatesyn ref --top "$top" --ignore-assertions -o "$name/own.v" --findings "$name/own.findings" \
-  "${candidate_files[@]}" > "$name/own.log" 2>&1 || { tail -5 "$name/own.log"; exit 5; }
-gatesyn --top "$top" "${libs[@]}" --same-polarity --threads 1 -o "$name/net.v" \
-  "${candidate_files[@]}" > "$name/synth.log" 2>&1 || { tail -5 "$name/synth.log"; exit 5; }
 
 # a module without a clock is compared as logic alone
-sequential=""
-if grep -qE '^\s*input\s+clk;' "$name/ref.v"; then
-  sequential="mode: reset
+sequential() {
+  grep -qE '^\s*input\s+clk;' "$1" || return 0
+  echo "mode: reset
 reset: {rst_n: 0}
 reset_cycles: 1
 clock: ['clk']"
-fi
+}
 
 # The netlist is proved against the candidate's own reference too, since the synthesis self-check
 # of a large module may only simulate part of the logic.
 check() {
-  local golden=$1 job=$2
-  cat > "$name/$job.yaml" <<JOB
+  local golden=$1 netlist=$2 job=$3
+  cat > "$job.yaml" <<JOB
 input_paths:
-  - ['$name/$golden.v', '$name/$golden.v.boxes']
-  - ['$name/net.v']
+  - ['$golden', '$golden.boxes']
+  - ['$netlist']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_items#, }]
-$sequential
+$(sequential "$golden")
 golden_x: free
 coarse_cells: true
 budget_wall_s: ${EQUIV_WALL:-600}
-report_json: '$name/$job.json'
-log_file: '$name/$job.log'
+report_json: '$job.json'
+log_file: '$job.log'
 JOB
-  eqcheck --config "$name/$job.yaml" > "$name/$job.out" 2>&1
+  eqcheck --config "$job.yaml" > "$job.out" 2>&1
   local status=$?
-  echo "$job: $(grep -m 1 'Verdict:' "$name/$job.log" | sed 's/.*Verdict: //')"
+  echo "$(basename "$job"): $(grep -m 1 'Verdict:' "$job.log" | sed 's/.*Verdict: //')"
   return $status
 }
 
-check own original || exit $?
-check ref mutant
+# The candidate's reference, netlist and own proof are made once per module and source text, and
+# every row of that module reuses them. The lock keeps rows that run at once from making them twice.
+key=$(cat "${candidate_files[@]}" | sha1sum | cut -c 1-16)
+shared=$top.$key
+exec 8> "$shared.lock"
+flock 8
+if [ ! -f "$shared/status" ]; then
+  rm -rf "$shared"
+  mkdir -p "$shared"
+  status=5
+  if gatesyn ref --top "$top" --ignore-assertions -o "$shared/own.v" --findings "$shared/own.findings" \
+    "${candidate_files[@]}" > "$shared/own.log" 2>&1 &&
+    gatesyn --top "$top" "${libs[@]}" --same-polarity --threads 1 -o "$shared/net.v" \
+      "${candidate_files[@]}" > "$shared/synth.log" 2>&1; then
+    check "$shared/own.v" "$shared/net.v" "$shared/original" > "$shared/verdict"
+    status=$?
+  else
+    tail -5 "$shared/own.log" "$shared/synth.log" > "$shared/verdict"
+  fi
+  echo "$status" > "$shared/status"
+fi
+flock -u 8
+cat "$shared/verdict"
+status=$(cat "$shared/status")
+[ "$status" -eq 0 ] || exit "$status"
+
+gatesyn ref --top "$top" --ignore-assertions -o "$name/ref.v" --findings "$name/ref.findings" \
+  "${reference_files[@]}" > "$name/ref.log" 2>&1 || { tail -5 "$name/ref.log"; exit 5; }
+check "$name/ref.v" "$shared/net.v" "$name/mutant"
