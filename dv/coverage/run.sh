@@ -56,9 +56,12 @@ build() {
   mkdir -p "$out/$name"
 
   # Warnings are left to the lint target. Only the per-cycle code is optimized, which keeps most of
-  # the run time gain at about half the build time.
+  # the run time gain at about half the build time. The design's per-cycle function is split at
+  # 2,000 statements, because the C++ compile time of one function grows faster than its size, and
+  # that function alone took most of the build.
   if verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -j "$build_jobs" \
-    "$out/exclusions.vlt" -f "$files" --top-module "${top:-tb}" "$@" -Mdir "$out/$name/obj" -o sim \
+    --output-split-cfuncs 2000 "$out/exclusions.vlt" -f "$files" --top-module "${top:-tb}" "$@" \
+    -Mdir "$out/$name/obj" -o sim \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" > "$out/$name/build.log" 2>&1 &&
     [ -x "$out/$name/obj/sim" ]; then
     echo "built $name"
