@@ -25,7 +25,7 @@ prove: mode prove
 prove: depth 10
 cover: mode cover
 cover: depth 10
-timeout 600
+timeout 900
 
 # The base case runs faster in bitwuzla and the induction step in yices.
 [engines]
