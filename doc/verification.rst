@@ -11,6 +11,13 @@ model. The tests are listed in ``dv/tests.txt`` and run in the simulator by
 least one check ran. A test that fails for a known reason is listed in
 ``dv/known_issues.txt``.
 
+Each line of ``dv/tests.txt`` gives a test, a seed and the build parameters,
+and ``make test`` runs the lines ``JOBS`` at a time. The simulator builds each
+run on its own, because a top-level run starts from a register state drawn from
+its seed. The target fails when a test fails, unless it is a known issue, and
+when a listed line gives no verdict or more than one. It prints the time of
+each passing run.
+
 Three measures tell how much of the design the tests reach: the cover points
 of the test plan, line and branch coverage of the RTL, and mutants.
 
@@ -77,7 +84,9 @@ parameter at its low end. The build with every parameter at its high end is
 left out, because its C++ compile alone took over 15 minutes, which does not fit
 the time of a CI run. That end is built and run by ``make lint`` and
 ``make test``. Each build is made once and all of its tests run from its
-binary, ``JOBS`` at a time (``nproc`` by default).
+binary, ``JOBS`` at a time (``nproc`` by default). The builds split the
+design's per-cycle function into pieces of 2,000 statements, which took about a
+third off the C++ compile of the default build.
 
 The figures are those of ``verilator_coverage --report summary`` on the merged
 data. Lines and branches are counted per instance and per parameter set, so a
@@ -89,7 +98,8 @@ line of its range, so that an exclusion whose line has moved fails.
 
 ``make coverage`` passes when lines and branches both reach 90% and every
 cover point is hit or waived. It fails when a tool is missing, a build or a
-test fails (unless the test is a known issue), or a figure cannot be read.
+test fails (unless the test is a known issue), a listed build or run gives no
+result, or a figure cannot be read.
 
 Mutants
 -------
@@ -122,11 +132,14 @@ A surviving row passes in one of three ways. A row of
 ``dv/mutants/equivalent.txt`` is proved equivalent in the same run. The
 original module is synthesized at the default parameters, and the equivalence
 checker proves its netlist equal from a reset both to the original module and
-to the mutated one. An x of the mutant, such as an out-of-range read, may hold
-any value in that proof, so the proof covers every value it can take. Assertions are not part of the comparison. A proof that does not
-finish fails. At most two rows may be waived in ``dv/mutants/waived.txt``, each
-with its reason. A row of ``dv/mutants/survivors.txt`` is a known survivor that
-waits for a test. Every other survivor fails the run.
+to the mutated one. The netlist and its proof against the original module are
+made once per module and shared by the rows of that module. An x of the mutant,
+such as an out-of-range read, may hold any value in that proof, so the proof
+covers every value it can take. Assertions are not part of the comparison. A
+proof that does not finish fails. At most two rows may be waived in
+``dv/mutants/waived.txt``, each with its reason. A row of
+``dv/mutants/survivors.txt`` is a known survivor that waits for a test. Every
+other survivor fails the run.
 
 Results
 -------
