@@ -72,9 +72,15 @@ WDB. A beat with no strobes is completed at once and keeps no WDB slot.
 
 The ROB holds 64 lines. Its data is stored per pseudo-channel in two RAMs so
 that each capture path has its own write port. R beats of one ID leave in AR
-order, and a line that is the next one for its ID bypasses the ROB RAM into
-the R register when R is free. B responses leave in AW order once the last line
-request of the burst has entered a scheduler.
+order. Of the lines that are ready and next for their ID, the oldest in AR
+order leaves first, whatever its ID. The age order is kept as one bit per pair
+of slots, set when the younger slot is allocated, so the search reads flops
+alone. The line is picked a cycle before its RAM read, and the pick is made
+again in every cycle in which it is not sent, so a line that becomes ready
+meanwhile and is older goes first. A line bypasses the ROB RAM into the R
+register when R and the RAM read stage are empty, no stored line is ready and it
+is the only arriving line that can go. B responses leave in AW order once the
+last line request of the burst has entered a scheduler.
 
 The forward buffer holds four lines. On a forward from a scheduler, the front
 end copies the WDB line into a free entry and completes the ROB slot from it.
@@ -86,6 +92,29 @@ forward copy from it is pending.
 
 Scheduler
 ---------
+
+Each pseudo-channel has its own scheduler, ``thb_sched``, built from these
+modules:
+
+===================  ======================================================================
+module               contents
+===================  ======================================================================
+thb_sched_insert     predecessor and forward decision, same-cycle order, queue counts and
+                     ready signals
+thb_sched_queues     read and write queue, cross order, registered per-bank summaries and
+                     ``bank_queued``
+thb_sched_queue      one queue: entries, age matrix, ready stage and the picks of each queue
+thb_sched_cross      order between read and write entries
+thb_sched_oldest     oldest-first grant over one request vector
+thb_sched_mode       read and write modes, watermarks and the hold of the aged mode
+thb_sched_stage      load of a staging register for the write that the write queue picks
+thb_sched_pick       choice between the two queues, empty-queue bypass, column, ACT and
+                     PRE candidate registers and the registered issue report
+===================  ======================================================================
+
+The candidate registers in ``thb_sched_pick`` drive ``act_cand``, ``pre_cand``
+and ``col_cand`` through the output masks only, so the timing engine sees them
+straight from flops.
 
 Queues and chain
 ~~~~~~~~~~~~~~~~
@@ -139,9 +168,13 @@ refresh and has ``act_soon`` set. An ACT offer is held while only limits of the
 pseudo-channel or channel block it (tRRD, tRREFD, tFAW, the row bus). It is
 replaced if its own bank becomes blocked or no longer needs it. An ACT
 therefore leaves in the first slot the timing engine allows. The PRE candidate
-is a bank open to a row that no waiting request hits and that the oldest
-waiting request needs. It is never a bank with a column candidate or with a
-line half issued.
+is a bank open to a row that no request able to issue hits and that the oldest
+waiting request needs. A read counts in read mode, a write in write mode once
+it holds a staging register, a write with RMW reads due in either mode, and no
+request that the age cap blocks. A write that waits for a staging register
+therefore never keeps a row open against the writes that hold one, and younger
+hits never keep a row open against the aged owner of the bank. The PRE
+candidate is never a bank with a column candidate or with a line half issued.
 
 A line's column commands go out on consecutive column turns of the
 pseudo-channel, atom 0 first, and only the last may carry auto-precharge. The
@@ -168,8 +201,9 @@ no write can issue and reads waiting                                read
 
 When aged reads and aged writes both wait, the mode follows the oldest aged
 request whose chain predecessor has issued. The mode is then held until that
-request and a batch of at least 4 column commands have issued. RMW reads issue
-in either mode.
+request and a batch of at least 4 column commands have issued, or until no
+request of the held mode can issue, because a lone aged request would otherwise
+hold a batch that never completes. RMW reads issue in either mode.
 
 Age cap
 ~~~~~~~
@@ -213,8 +247,10 @@ Write staging
 
 Each pseudo-channel has twelve staging registers in the command path. The
 scheduler loads an idle one for the oldest write whose chain predecessor has
-issued and whose bank has no older aged request, and never loads the same
-register in two consecutive cycles. In ECC
+issued, whose bank has no older aged request and whose bank is not blocked for
+a refresh (``ref_block``), and never loads the same register in two
+consecutive cycles. Writes to a bank under refresh wait for the block to end,
+so they cannot hold every register while the writes to other banks stall. In ECC
 mode the atoms that are not full are merge atoms. For each, an RMW read (a RD
 tagged with the staging register) is offered. A WR is offered only when its
 staging register is ready. Staging never waits for a write that cannot issue,
@@ -239,31 +275,51 @@ for tFAW and the refresh times, and per channel the row bus, the power state,
 the power-state exits and tMRD. Its state changes only through the commands
 that the command path reports as issued.
 
-Legality is made fast by precomputation. In each cycle, every counter computes
-its legal-in-slot-0 and legal-in-slot-1 bits for the next cycle, once assuming
-that nothing issues and once for each command that can issue, and registers
-them. The issued commands select among them late. A candidate's legality in the
-current cycle is then a few multiplexed flop bits and an AND.
+Legality is made fast by precomputation. Every counter forms, in each cycle,
+its next wait and its legal-in-slot-0 and legal-in-slot-1 bits once for the
+case that nothing reaches it and once for each command that can, and registers
+the ok bits of every case together with the decoded issue of the cycle. The
+registered issue selects the wait and the ok bits in the following cycle, so the
+issue never passes through counter arithmetic. A candidate's legality is then a
+bank select of multiplexed flop bits and an AND, and the open-row compare of a
+column candidate runs beside the select.
+
+The path from a candidate register into the timing engine is therefore the
+candidate's legality, the packer, the issue multiplexer of the packer and the
+issue decode. It ends at the registered issue of each counter, at the open flag
+and open row of each bank, at the tFAW window of each pseudo-channel and at the
+power state. The counter arithmetic lies between the engine's own registers.
 
 A PRE is legal once both the tRAS counter and the column-to-PRE counter of its
 bank allow it, and the earliest PRE is the later of the two. An RDA or WRA
 precharges at the latest of these two and its own tRTP or write recovery, and
-tRP runs from there. The three waits are compared directly and the tRP sums are
-formed beside the compares, so no separate earliest-PRE counter sits behind the
-issue decode.
+tRP runs from there. The later of the two waits plus tRP, and for each slot
+whether the command's own wait comes last, are registered in every cycle, so
+the tRP counter takes this option from flops when it selects it. Its ok bits
+compare the two waits with the limit less tRP, which keeps the adder out of the
+counter loop.
 
-The delays derived from the timing registers are registered in two stages.
-The engine therefore refuses every command in the first two cycles after
-reset, while these registers load. A change of a timing register, which is
-allowed only while the controller is disabled, takes effect two cycles after
-the APB write.
+The delays derived from the timing registers are registered in two stages
+(``thb_timing_delays``). The engine therefore refuses every command in the
+first two cycles after reset, while these registers load. A change of a timing
+register, which is allowed only while the controller is disabled, takes effect
+two cycles after the APB write. A counter selects its option a cycle after the
+issue and takes the option's delay at that time. The two values differ only
+when a timing register changes next to a command, and the interface
+specification leaves the timing of commands around such a change undefined.
+
+The timing reference (``dv/sva/thb_timing_ref.sv``) keeps absolute earliest
+slots for every rule and is simulation only. It is bound to every timing engine
+by ``thb_timing_check``, which compares each counter and each answer with it.
 
 Command and data path
 ---------------------
 
 The packer places at most one row and one column command per slot, using only
 the timing engine's answers. Refresh and power commands and init commands come
-first, then the schedulers. The slot after an ACT on the row bus stays empty.
+first, then the schedulers. On the row bus both scheduler ACTs go ahead of both
+scheduler PREs, so a PRE never takes a slot from an allowed ACT and the turn
+bound holds. The slot after an ACT on the row bus stays empty.
 When the commands of both pseudo-channels want the same slot, the turn of the
 bus decides. Each bus has a turn register, which passes to the other
 pseudo-channel only when that pseudo-channel had an allowed command (an ACT on
@@ -307,41 +363,84 @@ outputs of the front end, schedulers and command path, and runs the CATTRIP
 shutdown.
 
 A refresh sequence per pseudo-channel (``thb_refresh_pc``) starts at one of
-three conditions: urgency, a positive debt with its banks quiet or the
-scheduler idle, or a pull-in while the scheduler is idle and the debt is above
-``-PULL_IN``. A 4-bit counter per bank marks the bank quiet after 15 closed
-cycles. Without it, a due refresh under a page-miss stream takes each bank in
-the gap between the scheduler's PRE and ACT and stalls the stream for tRFCSB,
-one bank after the other. Every start prefers a quiet bank, then a closed one,
-then any bank still owed in the round. The scheduler's ``idle`` output stands for "holds no request".
+three conditions: urgency, a positive debt with a free target or the scheduler
+idle, or a pull-in while the scheduler is idle, a closed target is owed and the
+debt is above ``-PULL_IN``. The scheduler's ``idle`` output stands for "holds
+no request", and its ``bank_queued`` output marks the banks for which it holds
+a line whose last column command has not issued. A bank is free when its
+``bank_queued`` bit is low. In all-bank mode the target is free when no bank is
+queued.
+
+In per-bank mode the target is chosen among the banks still owed in the round,
+closed free banks first and open free banks second, and within a group the
+bank used most recently. At urgency with no owed bank free, the start falls
+back to an owed closed bank and then to any owed bank. Each bank has a 4-bit
+age that is cleared while the bank is queued and otherwise counts steps of 8
+cycles up to 15. A tree of comparators over the owed free banks keeps the
+smaller age, and the lower bank on a tie, and the result is registered as the
+target when the sequence starts. When no owed bank is free, a due refresh waits
+for one, within the postponement limit, rather than stall the requests of a
+queued bank for tRFCSB.
+
+This departs from the architecture (Taupe-HBMC architecture, section Refresh,
+power states and shutdown), which takes the free bank used least recently. A
+stream of sequential lines visits the banks in turn, so the free bank it used
+least recently is the one it opens next, and a REFSB there stalls the stream
+for tRFCSB. With the least recently used bank, full-line write streaming with
+per-bank refresh reached 84% to 86% of the data bus and read streaming 97.0%
+(``test_write_streaming`` and ``test_target_streaming`` of ``make test``),
+against 96.7% and 99.6% with the most recently used bank. The two-to-one mix
+of ``test_mixed_stream`` gave 78.3% and 76.2% in the same order.
+
 While the debt is at or below zero, a sequence that has not yet issued its
 refresh is dropped as soon as ``idle`` falls. The unit returns to its idle
 state and clears ``ref_block`` in the next cycle, and the arbiter drops the
-unit's PRE, PREA, REF or REFSB from the candidate register in the same cycle,
-as it does when ``REF_EN`` is cleared. A PRE that issues in the cycle of the
-drop stays issued, and only the refresh behind it is dropped. The drop reads
-the scheduler's idle flag and the debt, both from flops, and feeds only the
-load of the candidate register. Due and urgent
-sequences are never dropped.
+unit's REF or REFSB from the candidate register in the same cycle, as it does
+when ``REF_EN`` is cleared. A pull-in starts only on closed banks, and it is
+dropped before its settle wait of at least two cycles ends, so it never
+reaches the PRE or PREA state. The drop reads the scheduler's idle flag and
+the debt, both from flops, and feeds only the load of the candidate register.
+Due and urgent sequences are never dropped. The round of per-bank refreshes is
+cleared only while init is not done, so it runs on through self-refresh. The
+bank of the last REFSB is left out of the first pick of a new round. Two
+REFSBs to one bank in a row would be spaced by tRFCSB, which the urgency bound
+U does not contain, because its F term is tRREFD in per-bank mode.
 
 =============================  ====================================================
 assertion                      rule
 =============================  ====================================================
 pull_in_only_when_idle         a sequence started at a debt of zero or less finds
                                the scheduler idle
-due_under_load_on_quiet_banks  a due sequence that is not urgent starts with the
-                               scheduler busy only on quiet banks
+due_under_load_on_idle_banks   a due sequence that is not urgent starts with the
+                               scheduler busy only on free banks
+per_bank_start_on_free_bank    a per-bank start with a free owed bank takes one
+refresh_once_per_round         no REFSB goes to a bank already refreshed in the
+                               round or to the bank of the previous REFSB
+pull_in_closes_no_bank         a PRE or PREA of a sequence issues only at a
+                               positive debt
 withdrawn_pull_in_releases     a dropped sequence is idle with no block in the
                                next cycle
 pull_in_gives_way              no PRE, PREA, REF or REFSB of a pull-in issues once
                                the scheduler has been busy for two cycles
 =============================  ====================================================
 
+The power manager (``thb_refresh_power``) withdraws a power command that has
+not issued as soon as its reason lapses, by lowering its request so that the
+arbiter reloads the candidate register. This holds for the PDE, for the two
+PREAs of a self-refresh close and for the SRE. A request that arrives while the
+SRE waits for tRP or for the last refresh of the entry therefore never waits
+for SRE, SRX, tCKE and tXS, unless the SRE issues in the cycle in which the
+channel stops being idle or in the cycle before it.
+
 Register file and init sequencer
 --------------------------------
 
-The register file decodes APB without wait states and drives the run-time
-configuration struct ``thb_rcfg_t``. The init sequencer offers its PREA and MRS
+The register file decodes the APB address in the setup phase, reads the
+register in the first access cycle and answers in the second, with ``PREADY``,
+``PRDATA`` and ``PSLVERR`` taken from flops. No input port therefore reaches an
+output port through logic alone, and the wait state costs one cycle per
+transfer. The register file drives the run-time configuration struct
+``thb_rcfg_t``. The init sequencer offers its PREA and MRS
 commands as ordinary candidates and waits for each to issue, so the timing
 engine enforces their spacing.
 
@@ -454,7 +553,9 @@ column command of a new line to bank b. The maintenance candidate is held until
 urgent command of the other pseudo-channel, so that two urgent pseudo-channels
 take turns, and a running refresh is dropped when refresh is disabled. ``stat.shutdown`` tells the front end to refuse new requests.
 Power-state decisions use the idle outputs of the front end, schedulers and
-command path.
+command path, and the REFSB choice uses ``bank_queued[p]`` of each scheduler
+(``bank_queued[p][b]`` is high while the scheduler of pseudo-channel p holds a
+line for bank b whose last column command has not issued).
 
 Storage
 -------

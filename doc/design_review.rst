@@ -9,6 +9,8 @@ interface specification, section Model checking. Rows DR-19 to DR-26 come from
 the review of this revision's changes (the exact age cap, twelve staging lines,
 withdrawn pull-ins, the bus turns and the response time) and are open: they were
 found after the RTL of the revision was built, and no fix or test exists yet.
+Rows DR-27 to DR-30 come from a second review of the changed rules, made on the
+documents alone, and are open in the same way.
 Test names are top-level tests of the testbench unless the row says otherwise.
 
 .. list-table::
@@ -200,62 +202,193 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        waiting request (U) hits Y, U waits for a staging line, and the lines
        are freed only by sending data.
      - deadlock
-     - Open. Proposed: count a write in the PRE hit test only if it holds a
-       staging line, and never count a request blocked by the age cap.
-     - not yet
+     - Not reproduced. The hit test behind the PRE (``keep_part`` in
+       ``thb_sched_queue``) counts only eligible entries, and a write is
+       eligible only once it holds a staging line and the mode is write (or
+       its RMW reads are due), so U never holds row Y. A request blocked by the
+       age cap is not eligible either. The interface specification (section
+       Selection order) now states which requests count in the PRE rule.
+     - ``test_dr19_staged_writes_other_row`` (twelve staged writes to row X,
+       U to the open row Y arriving before the PRE)
    * - DR-20
      - An aged read O owns a bank open to row X while younger reads that hit X
        keep arriving. They are blocked by the owner, but the architecture
        offers the PRE only when no waiting request hits X, so O never gets its
        PRE.
      - deadlock
-     - Open. The interface specification counts only ready requests, which
-       would avoid it. The architecture text and the RTL must be checked
-       against that rule.
-     - not yet
+     - Not reproduced. A younger read in an owned bank is blocked, and a
+       blocked read is not eligible, so it does not count in the hit test
+       behind the PRE. A new entry counts as blocked from its first cycle
+       until it has been compared with the older entries. The architecture
+       text, which said "waiting request", now names the requests that count,
+       as the interface specification does.
+     - ``test_dr20_owner_under_hits`` (a hit stream to row 100 of a bank while
+       a read to row 300 ages, its first RD within L and the ownership checked)
    * - DR-21
      - A lone aged write W forces write mode while an aged read waits. The mode
        is held until W and a batch of 4 column commands have issued, but no
        other write or RMW read exists, so the batch never completes.
      - deadlock
-     - Open. Proposed: end the hold once the target has issued and no unblocked
-       request of the held mode can issue.
-     - not yet
+     - Not reproduced. The hold in ``thb_sched_mode`` also ends in the cycle
+       after no request of the held mode is free to issue (its chain
+       predecessor has issued and the age cap does not block it), so it ends
+       once W has issued its last WR, and the aged read takes read mode. The
+       interface specification (section Other resources) and the architecture
+       now state this end of the hold, and the assertion
+       ``hold_needs_free_request`` checks it.
+     - ``test_dr21_lone_aged_write`` (a lone write to a bank open to another
+       row ages while reads stream, then an aged read waits, its first RD
+       within L), and the assertion in every top-level test
    * - DR-22
      - A stored ROB line waits while a stream of younger single-beat reads of
        other IDs keeps the R register busy through the bypass, so the response-
        time bound of the AXI port does not hold.
      - target missed
-     - Open. Proposed: pick the R beat oldest first in AR order among ready
-       lines.
-     - not yet
+     - Not reproduced as stated. A bypass needs an empty pick register, and
+       the pick holds any ready stored line, so bypasses cannot pass a stored
+       line. The bound failed for two other reasons that n did not count. The
+       pick took ready lines round robin by slot, so younger lines of other IDs
+       could go ahead of a ready older one, and lines of other IDs arrive in any
+       order, so younger beats can already be queued for R when an older line
+       becomes ready. Fixed: the ROB sends the oldest ready line in AR order
+       from an age matrix, picks again in every cycle in which it does not
+       send, and bypasses a line only when no stored line is ready and no other
+       line can go. The read bound becomes 13 + D + 4n, whose 7 further cycles
+       cover three younger beats already queued and a line that cannot bypass.
+     - ``test_dr22_rob_behind_bypass`` (passes on the RTL before and after
+       the fix, with 11 cycles of margin on 6 + D + 4n, and the fix shortens
+       its longest read from 47 to 38 cycles, and from 326 to 259 with RREADY
+       low in every other cycle), the ROB assertions ``send_oldest_ready`` and
+       ``bypass_oldest_ready`` in every test, and ``fe_bound`` for one burst of
+       each direction
    * - DR-23
      - In per-bank mode a REFSB to the aged request's own bank delays its ACT
        by tRFCSB, which the U term of the age-cap bound L does not contain.
      - target missed
-     - Open. Proposed: charge U - tRREFD + tRFCSB for a REFSB to the request's
-       own bank.
-     - not yet
+     - Reproduced with tRFCSB at 600 slots, where the first RD of the aged
+       read came 100 to 143 cycles past L. The bound L of the interface
+       specification (section Age cap) now charges U - tRREFD + tRFCSB for a
+       REFSB to the request's own bank. The REFSB choice also passes over a
+       bank that holds a request unless the refresh is urgent and no owed bank
+       is free, and never sends two REFSBs in a row to one bank.
+     - ``test_dr23_refsb_own_bank`` (reference tRFCSB and 600 slots, four
+       phases of the urgent REFSB against the aging of the read)
    * - DR-24
      - A pull-in PREA that starts in the cycle of an AR handshake of a row hit
        still reaches the PHY, closes the row and pushes the read past the idle
        latency target.
      - target missed
-     - Open. Proposed: let a pull-in take only banks that are already closed.
-     - not yet
+     - Not reproduced. A pull-in starts only while the scheduler of its
+       pseudo-channel holds no request and only on closed banks (every bank
+       for a REF, a closed owed bank for a REFSB), so it has no row to close.
+       A request that arrives drops it before its settle wait of tCCD/2 + 2
+       cycles ends. The interface specification now states the rule, and the
+       assertion ``pull_in_closes_no_bank`` of the refresh unit checks that a
+       PRE or PREA of a refresh sequence issues only at a positive debt.
+     - ``test_dr24_pull_in_at_hit`` (all-bank and per-bank pull-ins at phases
+       around the AR handshake of a row hit, first RVALID within the idle
+       latency target), and the assertion in every top-level test
    * - DR-25
      - A scheduler PRE placed in the only free row slot of a cycle, while both
        pseudo-channels offer an allowed ACT, lets one pseudo-channel fall two
        ACTs behind, against the bound of the pseudo-channel turns.
      - spec contradiction
-     - Open. Proposed: the turn holder's ACT goes ahead of a scheduler PRE in a
-       contested slot.
-     - not yet
+     - Not reproduced. The packer ranks both scheduler ACTs ahead of both
+       scheduler PREs in each slot, so a PRE takes a slot only when no offered
+       ACT is allowed there. A PRE in slot 0 forbids no scheduler ACT in
+       slot 1, because no rule relates a PRE to an ACT of another bank and the
+       scheduler offers its PRE to an open bank and its ACT to a closed one. The
+       rule is now stated in the interface specification (section
+       Pseudo-channel turns), and the assertion ``a_act_ahead_of_pre`` of the
+       packer checks it for slot 0.
+     - ``test_dr25_pre_in_act_slot`` (ACT-bound traffic of both
+       pseudo-channels under open paging, over 1,000 cycles with an allowed
+       ACT on both, difference at most 1), and the assertion in every
+       top-level test
    * - DR-26
      - The age cap exempted at most one write per staging register and counted
        two registers; the design has twelve.
      - spec contradiction
-     - The count in the interface specification now reads twelve. The write
-       term of L was worked through for twelve holders and held, but its
-       derivation is not restated.
+     - The count in the interface specification reads twelve, and the section
+       Age cap now gives the derivation of the write term of L. Only the
+       first release of a staging register counts, because the aged write is
+       the first write loaded after it, so the number of holders does not
+       enter the bound. The derivation is an argument on the selection rules.
+       The formal harness of the scheduler has no device timing and does not
+       check it.
+     - ``test_dr26_staging_holders`` (an aged write behind a read of its line
+       while twelve younger writes to other rows of its bank hold every
+       staging register, full writes and partial writes in ECC mode, first
+       column command within L)
+   * - DR-27
+     - PC0 is in read mode. A full write W to row 5 of bank 2 is staged, and
+       younger reads to row 9 of bank 2 wait with the bank closed. The ACT
+       serves the oldest request, W, and opens row 5. W does not count as a hit
+       in read mode, so the PRE is offered for the oldest read and closes row 5
+       after tRAS, and the next ACT serves W again. The bank alternates ACT and
+       PRE every tRC, and nothing to it issues until write mode is entered or W
+       ages (``AGE_CAP``, up to 65,535 cycles). In write mode an older read does the same to
+       staged writes. It becomes a deadlock when an aged write R waits for a
+       register in write mode (it was passed over under a REFSB of its bank
+       while the twelve registers went to writes to row 5 of bank 3) and a read
+       Q to row 9 of bank 3, younger than R and older than those writes, takes
+       every ACT of bank 3. No register is released, R stays free to issue, the
+       hold for R never ends, and the aging of Q does not change the mode.
+     - livelock until the age cap, deadlock with an aged write waiting
+     - Proposed, not done: the ACT pick counts the same requests as the PRE hit
+       test (a read in read mode, a write in write mode while it holds a
+       staging register, a write with RMW reads due in either mode), so a row
+       is opened only for a request that counts as a hit once it is open.
+     - not yet
+   * - DR-28
+     - All-bank mode, reference timing set. An urgent REF of the pseudo-channel
+       of R is carried in cycle a - 1, and R, a read, becomes aged in cycle a
+       as the oldest request. The debt rises again only one interval (1,658
+       cycles) after it reached POSTPONE, so no REF is carried for over 1,400
+       cycles from cycle a on, and L is 83 cycles. The REF keeps every command
+       of the pseudo-channel out for tRFC, so the ACT of R comes no earlier
+       than cycle a + 148 and its first RD no earlier than a + 154. In per-bank
+       mode a REFSB to the bank of R in cycle a - 1 does the same with tRFCSB
+       (ACT at a + 299 with the 600 slots of DR-23). The bound holds only if
+       "in the interval" is read as starting before cycle a, and the text does
+       not say so.
+     - spec contradiction
+     - Proposed, not done: charge every REF carried from cycle
+       a - ceil(tRFC/2) on, and every REFSB to the bank of R from cycle
+       a - ceil(tRFCSB/2) on, not only those carried in the interval.
+     - not yet
+   * - DR-29
+     - Per-bank mode, write mode. The staging registers hold writes to open
+       rows of banks 4 to 7. Behind them the write queue holds twelve writes to
+       bank 3, the only bank still owed in the round, and then more writes to
+       banks 4 to 7. The REFSB becomes urgent and goes to bank 3. While the
+       bank is held, its writes are passed over and the released registers go
+       to writes to banks 4 to 7. Once the REFSB has issued, bank 3 is no
+       longer held, its writes are the oldest, and they take each register as
+       it is released. After about twelve releases every register holds a write
+       whose ACT must wait tRFCSB (68 cycles) from the REFSB, and no WR issues
+       for about 50 cycles although banks 4 to 7 could be written. The
+       interface specification (section Selection order) states that this
+       cannot happen.
+     - spec contradiction (write stall)
+     - Proposed, not done: keep a bank held for staging until tRFCSB after its
+       REFSB (tRFC after a REF), except for an aged write, which is still
+       loaded once the REFSB has issued, so that the write term of L keeps its
+       form.
+     - not yet
+   * - DR-30
+     - Per-bank mode, reference timing set, adaptive paging. PC0 gets one
+       single-atom read every 3 cycles, to banks 0 to 14 in turn, each to a new
+       row. Each ACT issues on arrival, one every 6 slots, which tRRD and tFAW
+       allow. Bank 15 was used least recently, so the last REFSB of the round
+       goes to it at the latest. That REFSB needs tRREFD = 7 slots after the
+       last ACT of PC0, and the next ACT is allowed after 6 and placed, so the
+       REFSB is never legal. Urgency blocks only bank 15, the ACTs go on and
+       the debt passes POSTPONE. U allows for one tRREFD only. Any timing set
+       with tRRD < tRREFD and tFAW <= 4 (tRREFD - 1) has the case.
+     - data loss (refresh missed)
+     - Proposed, not done: at urgency in per-bank mode, hold back the ACTs of
+       the pseudo-channel from the cycle in which the REFSB is allowed by the
+       rules of its own bank until it has issued. This costs at most tRREFD of
+       ACT slots per urgent REFSB.
      - not yet

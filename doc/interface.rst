@@ -163,13 +163,21 @@ scheduler takes a line request at the latest in the cycle after it is offered,
 every read line arrives within D cycles of the cycle in which its request was
 taken, and RREADY and BREADY are never low in two consecutive cycles while
 RVALID or BVALID is high. The last R beat of a read burst is then handed over
-within 6 + D + 4n cycles of its AR handshake, and the B of a write burst within
+within 13 + D + 4n cycles of its AR handshake, and the B of a write burst within
 6 + 4n cycles of its last W handshake. Here n is the number of beats of the
 burst plus the beats still owed to older bursts of the same direction when
 the count starts. Each of these beats costs at most one line request and one
 R beat or B, each of which can wait one cycle, which gives the factor 4. The
 constant 6 covers the address register, the ROB or WDB allocation, the R or B
 register and three cycles of pipelining.
+
+Read lines of different IDs can arrive in any order. Of the lines that are
+ready and next for their ID, the front end returns the oldest in AR order
+first, so a younger beat goes ahead of a line only if it was already queued
+for R when the line became ready. Up to three such beats can be queued, and
+they cost two cycles each. A line that arrives while R is idle but cannot
+bypass the ROB, because another line arrives with it, is found a cycle later.
+These give the 7 cycles by which the read constant exceeds the write constant.
 
 Ordering
 ~~~~~~~~
@@ -439,8 +447,10 @@ each scheduler offers an ACT that the rules allow in at    the numbers of ACTs o
 least one slot of the cycle                                at most 1
 =========================================================  ===============================================
 
-Under the ACT condition exactly one ACT is placed in every cycle, and the
-pseudo-channels alternate.
+On the row bus an ACT that the rules allow in a slot goes ahead of a scheduler
+PRE in that slot, so a PRE never costs a pseudo-channel its ACT. Under the ACT
+condition exactly one ACT is placed in every cycle, and the pseudo-channels
+alternate.
 
 Refresh
 -------
@@ -461,19 +471,35 @@ debt limits hold while ``CTRL.REF_EN`` stays 1. Clearing it also drops a
 refresh in progress, so software that clears it takes over the refresh
 obligation until it is set again.
 
-The controller issues a refresh to an idle pseudo-channel (REF) or an idle bank
-(REFSB) while the debt is positive. A bank is idle when it is closed and, while
-the pseudo-channel holds requests, has stayed closed for at least 15 cycles,
-because a bank that has just been precharged is usually about to be activated.
-A pseudo-channel is idle when all its banks are. The controller may issue
-refreshes early while the debt is above ``-PULL_IN``. When the debt reaches
+The controller issues a refresh while the debt is positive and the banks it
+refreshes are free. A bank is free when its pseudo-channel holds no request to
+it (a request is held from its arrival until its last column command has
+issued, as given below). A REF that is not urgent waits until the
+pseudo-channel holds no request. The controller may issue refreshes early while
+the debt is above ``-PULL_IN``. When the debt reaches
 ``POSTPONE``, the refresh becomes urgent. No new ACT and no first column command of a new line is then issued to
 the banks concerned, although a line whose first column command has issued
 completes. The banks are closed and the refresh is issued. Every urgent refresh issues before
 the next interval ends, so the debt always stays within
-``-PULL_IN <= debt <= POSTPONE``. In per-bank mode every bank of a
-pseudo-channel is refreshed once in each round of NUM_BANKS REFSB commands
-before any bank is refreshed again. The order within a round is free.
+``-PULL_IN <= debt <= POSTPONE``.
+
+In per-bank mode every bank of a pseudo-channel is refreshed once in each round
+of NUM_BANKS REFSB commands before any bank is refreshed again. A round starts
+when ``STATUS.INIT_DONE`` is set and is kept through power-down, self-refresh
+and a cleared ``CTRL.REF_EN``. Each REFSB goes to a bank still owed in the
+round, never to the bank of the previous REFSB of the pseudo-channel, chosen
+in this order:
+
+1. a closed free bank,
+2. an open free bank, whose row is closed first,
+3. at urgency only, when no owed bank is free, a closed bank and then any bank.
+
+Within the first two groups the bank used most recently is taken. A bank is
+used in every cycle in which its pseudo-channel holds a request to it. Of two
+banks, the one last used at least 8 cycles later is taken if it was last used
+within the previous 112 cycles, and otherwise the choice between them is free.
+When no owed bank is free, a due REFSB is postponed, and it starts once an
+owed bank becomes free or the refresh becomes urgent.
 
 A refresh that issues while the debt is at or below zero is a pull-in. Pull-ins
 give way to requests. A request arrives for its pseudo-channel in its entry
@@ -482,15 +508,16 @@ after the AR handshake of a read and the first cycle after the W handshake of a
 write. The pseudo-channel holds the request from its arrival until the
 request's last column command has issued.
 
-* A pull-in starts only while its pseudo-channel holds no request.
+* A pull-in starts only while its pseudo-channel holds no request, and only on
+  closed banks (every bank of the pseudo-channel for a REF, a closed bank still
+  owed in the round for a REFSB). It therefore never issues a PRE or PREA.
 * A pull-in whose REF or REFSB has not issued when a request arrives for its
-  pseudo-channel is withdrawn, together with its PRE or PREA if that has not
-  issued either, and its banks are released at once. Its REF, REFSB, PRE or
-  PREA can still appear on ``phy_req`` up to the second cycle after the
+  pseudo-channel is withdrawn, and its banks are released at once. Its REF or
+  REFSB can still appear on ``phy_req`` up to the second cycle after the
   arrival, and none appears later while the pseudo-channel holds a request.
 
 A refresh that is due (positive debt) is never withdrawn. It still starts while
-the pseudo-channel holds requests, as long as the banks it refreshes are idle,
+the pseudo-channel holds requests, as long as the banks it refreshes are free,
 and at urgency as described above. A withdrawn pull-in lowers no debt,
 so the limits above are not affected.
 
@@ -531,11 +558,38 @@ abandons the entry, and a PREA that has not issued is withdrawn. The entry is
 tried again once the channel is idle. An SRE that has not issued when a debt
 becomes positive is withdrawn, and the refreshes are issued before it is
 offered again. An SRE carried in the cycle in which a debt rises stands,
-because the device refreshes itself and both debts restart at zero on SRX. It leaves self-refresh (SRX) when a request
+because the device refreshes itself and both debts restart at zero on SRX. An
+SRE that has not issued when a request arrives, when ``SR_REQ`` is cleared
+after it caused the entry, or when ``cattrip`` rises, is withdrawn as well. The
+channel then stays active, or after ``cattrip`` shuts down as given in
+`Catastrophic temperature`_. It leaves self-refresh (SRX) when a request
 arrives, or when ``SR_REQ`` is cleared if ``SR_REQ`` caused the entry. While in
 self-refresh the counters are held, and on SRX both debts and both counters
 restart at zero. If power-down is active when self-refresh is due, the channel
 leaves power-down first.
+
+For this rule a read arrives with its AR handshake and a write with its first W
+handshake. The SRE can still appear on ``phy_req`` up to the second cycle after
+the AR handshake of a read or the first cycle after the W handshake of a write,
+and none appears later while the request is outstanding. The SRE's wait is the
+time from the cycle after the last PREA, REF or REFSB of the entry appears on
+``phy_req`` to the cycle in which the SRE would appear. A lone request whose
+handshake falls in the SRE's wait, with neither debt positive from the
+handshake until its column command, meets these bounds, counted as in
+`Performance targets`_:
+
+=====================================  ====================================  ====================================
+request                                SRE withdrawn                         SRE on ``phy_req``
+=====================================  ====================================  ====================================
+read, first RVALID                     ceil((G + RL + tRCD)/2) + 10 cycles   ceil((S + RL + tRCD)/2) + 10 cycles
+full-line write, WR                    ceil((G + tRCD)/2) + 12 cycles        ceil((S + tRCD)/2) + 12 cycles
+partial write, ECC mode, WR            ceil((G + RL + tRCD)/2) + 20 cycles   ceil((S + RL + tRCD)/2) + 20 cycles
+=====================================  ====================================  ====================================
+
+G is tRP with ``CTRL.REF_EN`` at 0, and F (tRFC in all-bank mode, tRFCSB in
+per-bank mode) with it at 1. S is tCKE + tXS. With the reference timing set and
+refresh disabled the bounds are 30, 24 and 40 cycles when the SRE is withdrawn,
+and 180, 174 and 190 cycles when it appears.
 
 ``STATUS.POWER`` shows the new state from the cycle after the PDE or SRE
 appears on ``phy_req``, and returns to active in the cycle after the PDX or SRX
@@ -723,9 +777,14 @@ P = 6 + ceil(max(tRCD, tRTW, WL + 2 + tWTR) / 2) cycles
 (13 cycles with the reference timing set). P covers the selection pipeline and
 the longest time a chosen column command waits in its candidate register for
 the timing rules. Writes are loaded into the staging registers oldest first,
-among the writes whose earlier requests to the line have all issued, and the
-writes that hold a staging register issue oldest first among those that are
-ready. The read and write modes decide between reads and writes.
+among the writes whose earlier requests to the line have all issued and whose
+bank is neither owned by an older aged request nor held for a refresh (from the
+start of a refresh sequence on the bank until its REF or REFSB has issued, see
+`Refresh`_). A write whose bank is held in this way is passed over, so writes
+to a bank under refresh never take every staging register while other banks
+could be written. The writes that hold a staging register issue oldest first
+among those that are ready. The read and write modes decide between reads and
+writes.
 
 Row commands serve the oldest requests. The ACT is offered for the oldest
 request whose bank is closed and whose bank rules (tRP, tRC and the refresh
@@ -733,8 +792,12 @@ times) allow an ACT within two cycles, and it opens that request's row. The
 offer is kept while only tRRD, tRREFD, tFAW or the row bus hold it back, so it
 issues in the first slot the rules allow. The PRE is offered for the oldest
 request whose bank is open to another row, when no ready request hits that row
-and no column command to the bank has been chosen. For two reads A older than
-B that need ACTs, if A's bank has allowed an ACT by its bank rules in every
+and no column command to the bank has been chosen. For this rule a read counts
+only in read mode, a write only in write mode and while it holds a staging
+register (or in either mode while its RMW reads are due), and a request whose
+bank is owned by an older aged request never counts. A write that waits for a
+staging register or a blocked request therefore never holds a row open. For
+two reads A older than B that need ACTs, if A's bank has allowed an ACT by its bank rules in every
 cycle from t - P - ceil(tFAW / 2) to t and B's ACT is carried in cycle t, then
 an ACT to A's bank was carried in an earlier cycle of that window, unless A's
 bank is owned by an older aged request.
@@ -791,7 +854,47 @@ Y = max(tRAS, tCCD + max(tRTP, WL + 2 + tWR)) the time to close a bank. With the
 reference timing set the bounds are 83 cycles for a read and 160 for a write.
 The write term covers the staging registers held by younger writes and, in ECC
 mode, their RMW reads. With refresh enabled, each REF or REFSB of the
-pseudo-channel in the interval adds U slots (see `Refresh`_).
+pseudo-channel in the interval adds U slots (see `Refresh`_), except that a
+REFSB to the bank of R adds U - tRREFD + tRFCSB slots, because the ACT of R
+then waits tRFCSB where an ACT to another bank waits tRREFD. A REFSB starts on
+a bank that holds a request only at urgency, when no bank still owed in the
+round is free.
+
+The write term is the wait of R for a staging register while younger writes
+hold all twelve, followed by the opening of its own row. From cycle a, R is
+the oldest request of its pseudo-channel, its line has no earlier request, and
+neither an aged request nor a refresh holds its bank, so it is the first write
+loaded once a register is released. Write mode is entered and held, because R
+is the oldest aged request. In write mode only the writes that hold a register
+take column commands, and PREs and ACTs for their rows, so the oldest holder H
+is served as the read bound serves an aged read. A younger holder goes ahead of
+H only while H cannot issue, and it then issues its own line and releases its
+register no later than H would. Only the first release counts, so the number
+of holders does not enter the bound:
+
+=====================================  ==========================================  ==================================
+step                                   ends with                                   cycles
+=====================================  ==========================================  ==================================
+H is served                            the first column command of H, an RMW read  the read bound
+                                       in ECC mode
+H completes                            the last write data of H sent, its          8 + ceil((RL + WL) / 2)
+                                       register released and loaded with R
+R opens its row                        the first column command of R, an RMW read  8 + ceil((2Y + tRP + tRCD + tFAW)
+                                       in ECC mode                                 / 2)
+=====================================  ==========================================  ==================================
+
+In ECC mode the WR of H waits RL for the data of its RMW read, and its last
+write data leaves WL after the WR. Release, reload, the WDB fetch and the
+encode of R take up to 8 cycles. R then owns its bank and is the oldest request
+that can issue, but the other eleven holders are exempt. Those that hit the
+open row keep it open while they issue. They were all loaded before cycle a, so
+their WRs, at most 22, take the column turns from cycle a on and are done
+within the read bound, which is at least 31 cycles. The row can be closed
+within Y of the last of them, and a row that one of them opened needs at most
+tRAS, also within Y. The PRE of R's bank, tRP, the ACT of R within one tFAW
+window and tRCD follow, and 8 cycles of selection pipeline and candidate
+registers bring the first column command of R to ``phy_req``. The two 8-cycle
+terms make the 16 of the write term.
 
 Other resources
 ~~~~~~~~~~~~~~~
@@ -811,7 +914,8 @@ locked register write while enabled                  ignored, PSLVERR
 interrupt event in the cycle of its W1C write        the bit stays set
 aged reads and aged writes both waiting              the mode follows the oldest aged request whose predecessor on
                                                      its line has issued, and is held until that request and at
-                                                     least 4 column commands have issued
+                                                     least 4 column commands have issued, or until no request of
+                                                     that mode can issue
 ===================================================  ================================================================
 
 The order between the two pseudo-channels, between different lines, between
@@ -825,16 +929,21 @@ Access
 ~~~~~~
 
 The register file is an APB slave on ``clk`` with a 12-bit address and 32-bit
-data. Every register is 32 bits wide and 4-byte aligned. ``PREADY`` is asserted
-in the first access phase, so every transfer completes without wait states.
-``PSTRB`` and ``PPROT`` are ignored, and a write always writes the whole
-register. A write takes effect at the clock edge that ends its access phase.
+data. Every register is 32 bits wide and 4-byte aligned. Every transfer has
+exactly one wait state. ``PREADY`` is low in the first cycle of the access phase
+and high in the second, and ``PRDATA`` and ``PSLVERR`` are driven from flops and
+are valid in that second cycle. Outside it all three are low. A read returns the
+register value of the first access cycle. ``PSTRB`` and ``PPROT`` are ignored,
+and a write always writes the whole register. A write takes effect at the clock
+edge that ends its access phase.
 
 The following rules apply to every register:
 
 * Reserved bits read as zero and ignore writes.
 * A read or a write of an unmapped address is answered with ``PSLVERR``. The
   read returns zero and the write has no effect.
+* An address whose bits 1:0 are not zero is unmapped, even where it falls
+  inside the four bytes of a register.
 * A write to a read-only register is ignored and answered without error.
 * A write to a locked register while ``CTRL.ENABLE`` is 1 is ignored and
   answered with ``PSLVERR``. Locked registers are marked L in the map below.
@@ -1197,7 +1306,7 @@ A lone read to a closed bank under the same refresh conditions gives its first
 RVALID within ceil((F + RL + tRCD)/2) + 10 cycles of its AR handshake. With the
 reference timing set these bounds are 167, 183 and 173 cycles in all-bank mode
 and 86, 102 and 92 cycles in per-bank mode. A positive debt is outside these
-bounds, because due refreshes to idle banks can go ahead of the request, one
+bounds, because due refreshes to free banks can go ahead of the request, one
 F each, until the debt is back at zero.
 
 Model checking

@@ -23,14 +23,20 @@ rtl/thb_refresh_pc.sv
 rtl/thb_refresh_power.sv
 rtl/thb_regs.sv
 rtl/thb_sched.sv
+rtl/thb_sched_insert.sv
+rtl/thb_sched_mode.sv
 rtl/thb_sched_oldest.sv
 rtl/thb_sched_cross.sv
+rtl/thb_sched_pick.sv
 rtl/thb_sched_queue.sv
+rtl/thb_sched_queues.sv
+rtl/thb_sched_stage.sv
 rtl/thb_timing.sv
 rtl/thb_timing_bank.sv
+rtl/thb_timing_channel.sv
 rtl/thb_timing_counter.sv
+rtl/thb_timing_delays.sv
 rtl/thb_timing_faw.sv
 rtl/thb_timing_pairs.sv
 rtl/thb_timing_pc.sv
-rtl/thb_timing_ref.sv
 rtl/thb_top.sv
