@@ -169,7 +169,10 @@ AMBIGUOUS  two matches of the old text are equally near the drawn line
 =========  =========================================================================
 
 A row that is GONE, AMBIGUOUS or NOBUILD fails the run and is then taken out
-of the table. No row leaves the table for another reason.
+of the table, and a row of the same kind (control or data) is drawn into the
+same unit in its place. No row leaves the table for another reason. A test
+that runs past the 900 s limit does not kill its row, while a test that the
+testbench's cycle watchdog stops does.
 
 A surviving row passes in one of three ways. A row of
 ``dv/mutants/equivalent.txt`` is proved equivalent in the same run. The
@@ -189,8 +192,8 @@ Results
 
 The coverage figures come from one run of ``make coverage`` with ``JOBS=3`` on
 a machine of 8 cores that other work loaded heavily, and the mutant figures
-from one run of ``make mutants`` with ``JOBS=8`` while other work used part of
-the same machine.
+from one run of ``make mutants`` with ``JOBS=4`` on 4 cores of the same
+machine, under a load average of 16 to 60.
 
 =============================  ===================================================  ==================
 figure                         measured                                             make target
@@ -200,13 +203,22 @@ branch coverage                94.4% (1,054 of 1,116)                           
 cover points                   241 of 242 hit, 1 waived                             ``make coverage``
 coverage wall time             963 s (builds 880 s, runs 83 s)                      ``make coverage``
 mutants                        30 rows, 23 killed, 6 proved equivalent, 1 waived    ``make mutants``
-mutant wall time               221 s                                                ``make mutants``
+mutant wall time               582 s                                                ``make mutants``
 =============================  ===================================================  ==================
 
 Row m06 left the table when its line left the scheduler, and m34 was drawn in
 its place with a second seed. m34 is waived, because it changes the APB setup
 decode only in idle cycles, which a transfer could see only by skipping its
 setup phase.
+
+Rows m14 and m33 left the table when the scheduler was split, because their
+lines moved from ``thb_sched.sv`` to ``thb_sched_pick.sv``. m35 (control) and
+m36 (data) were drawn into the scheduler in their place with the seed
+``thb3``. m35 drops the empty-queue bypass of a read to an open row, which
+only costs latency, so ``test_random`` passes with it. It is killed by
+``test_target_idle_latency``, whose open-row read then misses the
+specification's idle latency limit by one cycle. The six rows of ``dv/mutants/equivalent.txt`` were
+proved equivalent again on the split scheduler and the retimed timing engine.
 
 Open items
 ----------
