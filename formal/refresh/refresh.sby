@@ -15,7 +15,7 @@ prove: mode prove
 prove: depth 20
 cover: mode cover
 cover: depth 20
-timeout 600
+timeout 300
 
 [engines]
 smtbmc yices
