@@ -28,7 +28,7 @@ run_task() {
 export -f run_task
 export out
 
-# longest time limit first, so that the slow tasks start at once
+# longest time limit first, so that the slow tasks start at once, and jobs in their listed order
 rm -f "$out"/*.result
 list=$out/tasks
 : > "$list"
@@ -42,7 +42,7 @@ for job in "$root"/formal/*/*.sby; do
   done
 done
 started=$(date +%s)
-sort -rn "$list" | cut -d ' ' -f 2- | xargs -P "$parallel" -L 1 bash -c 'run_task "$@"' _
+sort -s -k 1,1rn "$list" | cut -d ' ' -f 2- | xargs -P "$parallel" -L 1 bash -c 'run_task "$@"' _
 
 passed=0
 failed=0
