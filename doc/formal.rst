@@ -81,8 +81,10 @@ task                     unit and harness                                  mode 
 =======================  ================================================  ===========  =====
 
 Depths count cycles from the reset cycle. ``timing_deep``, ``timing_prove``
-and ``fe_bound_order`` are not default tasks (see `Limitations`_). Every task has a
-time limit of 600 s. The bounded front end tasks run in the ``abc bmc3``
+and ``fe_bound_order`` are not default tasks (see `Limitations`_). The time
+limit of a task is 900 s in the timing job, 300 s in the refresh job and 600 s
+in the others, so the default tasks take at most 45 minutes on 2 cores. The
+bounded front end tasks run in the ``abc bmc3``
 engine, which reaches these depths several times faster than the SMT engine.
 
 Each job also has a cover task that reaches the interesting cases (a fifth ACT
@@ -236,7 +238,8 @@ Running
 
 ``make formal`` runs ``formal/run.sh``, which runs the default tasks of every
 job, as many at once as ``nproc`` gives (``FORMAL_JOBS`` overrides it). A task
-passes only when SymbiYosys reports PASS. A failed, undecided, errored or
+passes only when SymbiYosys reports PASS. The tasks with the longest time limit
+start first. A failed, undecided, errored or
 timed-out task fails the target. Each task prints its status, mode, depth and
 run time.
 
@@ -245,21 +248,24 @@ Results
 
 The table gives one run of ``make formal`` on a machine of 8 cores that also
 ran a coverage build and a synthesis run (load average 10 to 20). The whole run
-took about 13 minutes. It was not run on a machine with 2 cores.
+took about 13 minutes. The column "2 cores" gives a later run of
+``make formal JOBS=2`` held to 2 cores of the same machine, on the split
+scheduler and the retimed timing engine, under a load average of 15 to 60.
+Every task passed and the whole run took 919 s.
 
-=================  ========  ======  ==============================================
-task               result    time    reached
-=================  ========  ======  ==============================================
-``refresh_prove``  PASS      40 s    proof by k-induction
-``refresh_cover``  PASS      36 s    both urgent cases
-``sched_bmc``      PASS      264 s   depth 9
-``sched_cover``    PASS      243 s   every case
-``timing_bmc``     PASS      482 s   depth 7
-``timing_cover``   PASS      523 s   every case
-``fe_bmc``         PASS      124 s   depth 12
-``fe_bound``       PASS      138 s   depth 28
-``fe_cover``       PASS      92 s    every case, the last at step 11
-=================  ========  ======  ==============================================
+=================  ========  ======  =======  ==============================================
+task               result    time    2 cores  reached
+=================  ========  ======  =======  ==============================================
+``refresh_prove``  PASS      40 s    15 s     proof by k-induction
+``refresh_cover``  PASS      36 s    12 s     both urgent cases
+``sched_bmc``      PASS      264 s   169 s    depth 9
+``sched_cover``    PASS      243 s   187 s    every case
+``timing_bmc``     PASS      482 s   533 s    depth 7
+``timing_cover``   PASS      523 s   571 s    every case
+``fe_bmc``         PASS      124 s   69 s     depth 12
+``fe_bound``       PASS      138 s   147 s    depth 28
+``fe_cover``       PASS      92 s    108 s    every case, the last at step 11
+=================  ========  ======  =======  ==============================================
 
 The front end rows come from a later run of the front end tasks alone, four
 at once with ``fe_bound_order``, on the same machine under a load average of
