@@ -11,6 +11,13 @@ model. The tests are listed in ``dv/tests.txt`` and run in the simulator by
 least one check ran. A test that fails for a known reason is listed in
 ``dv/known_issues.txt``.
 
+Each line of ``dv/tests.txt`` gives a test, a seed and the build parameters,
+and ``make test`` runs the lines ``JOBS`` at a time. The simulator builds each
+run on its own, because a top-level run starts from a register state drawn from
+its seed. The target fails when a test fails, unless it is a known issue, and
+when a listed line gives no verdict or more than one. It prints the time of
+each passing run.
+
 Three measures tell how much of the design the tests reach: the cover points
 of the test plan, line and branch coverage of the RTL, and mutants.
 
@@ -120,7 +127,9 @@ parameter at its low end. The build with every parameter at its high end is
 left out, because its C++ compile alone took over 15 minutes, which does not fit
 the time of a CI run. That end is built and run by ``make lint`` and
 ``make test``. Each build is made once and all of its tests run from its
-binary, ``JOBS`` at a time (``nproc`` by default).
+binary, ``JOBS`` at a time (``nproc`` by default). The builds split the
+design's per-cycle function into pieces of 2,000 statements, which took about a
+third off the C++ compile of the default build.
 
 The figures are those of ``verilator_coverage --report summary`` on the merged
 data. Lines and branches are counted per instance and per parameter set, so a
@@ -132,7 +141,8 @@ line of its range, so that an exclusion whose line has moved fails.
 
 ``make coverage`` passes when lines and branches both reach 90% and every
 cover point is hit or waived. It fails when a tool is missing, a build or a
-test fails (unless the test is a known issue), or a figure cannot be read.
+test fails (unless the test is a known issue), a listed build or run gives no
+result, or a figure cannot be read.
 
 Mutants
 -------
@@ -159,25 +169,31 @@ AMBIGUOUS  two matches of the old text are equally near the drawn line
 =========  =========================================================================
 
 A row that is GONE, AMBIGUOUS or NOBUILD fails the run and is then taken out
-of the table. No row leaves the table for another reason.
+of the table, and a row of the same kind (control or data) is drawn into the
+same unit in its place. No row leaves the table for another reason. A test
+that runs past the 900 s limit does not kill its row, while a test that the
+testbench's cycle watchdog stops does.
 
 A surviving row passes in one of three ways. A row of
 ``dv/mutants/equivalent.txt`` is proved equivalent in the same run. The
 original module is synthesized at the default parameters, and the equivalence
 checker proves its netlist equal from a reset both to the original module and
-to the mutated one. An x of the mutant, such as an out-of-range read, may hold
-any value in that proof, so the proof covers every value it can take. Assertions are not part of the comparison. A proof that does not
-finish fails. At most two rows may be waived in ``dv/mutants/waived.txt``, each
-with its reason. A row of ``dv/mutants/survivors.txt`` is a known survivor that
-waits for a test. Every other survivor fails the run.
+to the mutated one. The netlist and its proof against the original module are
+made once per module and shared by the rows of that module. An x of the mutant,
+such as an out-of-range read, may hold any value in that proof, so the proof
+covers every value it can take. Assertions are not part of the comparison. A
+proof that does not finish fails. At most two rows may be waived in
+``dv/mutants/waived.txt``, each with its reason. A row of
+``dv/mutants/survivors.txt`` is a known survivor that waits for a test. Every
+other survivor fails the run.
 
 Results
 -------
 
 The coverage figures come from one run of ``make coverage`` with ``JOBS=3`` on
 a machine of 8 cores that other work loaded heavily, and the mutant figures
-from one run of ``make mutants`` with ``JOBS=8`` while other work used part of
-the same machine.
+from one run of ``make mutants`` with ``JOBS=4`` on 4 cores of the same
+machine, under a load average of 16 to 60.
 
 =============================  ===================================================  ==================
 figure                         measured                                             make target
@@ -187,13 +203,22 @@ branch coverage                94.4% (1,054 of 1,116)                           
 cover points                   241 of 242 hit, 1 waived                             ``make coverage``
 coverage wall time             963 s (builds 880 s, runs 83 s)                      ``make coverage``
 mutants                        30 rows, 23 killed, 6 proved equivalent, 1 waived    ``make mutants``
-mutant wall time               221 s                                                ``make mutants``
+mutant wall time               582 s                                                ``make mutants``
 =============================  ===================================================  ==================
 
 Row m06 left the table when its line left the scheduler, and m34 was drawn in
 its place with a second seed. m34 is waived, because it changes the APB setup
 decode only in idle cycles, which a transfer could see only by skipping its
 setup phase.
+
+Rows m14 and m33 left the table when the scheduler was split, because their
+lines moved from ``thb_sched.sv`` to ``thb_sched_pick.sv``. m35 (control) and
+m36 (data) were drawn into the scheduler in their place with the seed
+``thb3``. m35 drops the empty-queue bypass of a read to an open row, which
+only costs latency, so ``test_random`` passes with it. It is killed by
+``test_target_idle_latency``, whose open-row read then misses the
+specification's idle latency limit by one cycle. The six rows of ``dv/mutants/equivalent.txt`` were
+proved equivalent again on the split scheduler and the retimed timing engine.
 
 Open items
 ----------

@@ -28,7 +28,7 @@ run_task() {
 export -f run_task
 export out
 
-# longest time limit first, so that the slow tasks start at once
+# longest time limit first, so that the slow tasks start at once, and jobs in their listed order
 rm -f "$out"/*.result
 list=$out/tasks
 : > "$list"
@@ -41,17 +41,21 @@ for job in "$root"/formal/*/*.sby; do
     echo "${limit:-0} $job $task" >> "$list"
   done
 done
-sort -rn "$list" | cut -d ' ' -f 2- | xargs -P "$parallel" -L 1 bash -c 'run_task "$@"' _
+started=$(date +%s)
+sort -s -k 1,1rn "$list" | cut -d ' ' -f 2- | xargs -P "$parallel" -L 1 bash -c 'run_task "$@"' _
 
+passed=0
 failed=0
 while read -r job task; do
   label=$(basename "$job" .sby)_$task
   read -r status rest < "$out/$label.result" 2> /dev/null || { status=ERROR; rest=$label; }
   if [ "$status" = PASS ]; then
     echo "PASS $rest"
+    passed=$((passed + 1))
   else
     echo "FAIL $rest ($status, see $out/$label.log)"
-    failed=1
+    failed=$((failed + 1))
   fi
 done < <(cut -d ' ' -f 2- "$list")
-exit $failed
+echo "formal: $(wc -l < "$list") tasks, $passed passed, $failed failed in $(($(date +%s) - started)) s with $parallel jobs"
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

@@ -56,9 +56,12 @@ build() {
   mkdir -p "$out/$name"
 
   # Warnings are left to the lint target. Only the per-cycle code is optimized, which keeps most of
-  # the run time gain at about half the build time.
+  # the run time gain at about half the build time. The design's per-cycle function is split at
+  # 2,000 statements, because the C++ compile time of one function grows faster than its size, and
+  # that function alone took most of the build.
   if verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -j "$build_jobs" \
-    "$out/exclusions.vlt" -f "$files" --top-module "${top:-tb}" "$@" -Mdir "$out/$name/obj" -o sim \
+    --output-split-cfuncs 2000 "$out/exclusions.vlt" -f "$files" --top-module "${top:-tb}" "$@" \
+    -Mdir "$out/$name/obj" -o sim \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" > "$out/$name/build.log" 2>&1 &&
     [ -x "$out/$name/obj/sim" ]; then
     echo "built $name"
@@ -91,6 +94,7 @@ count=$(wc -l < "$out/builds.txt")
 export build_jobs=$jobs
 xargs -P "$count" -L 1 bash -c 'build "$@"' _ < "$out/builds.txt" | tee "$out/built.txt"
 grep -q '^FAIL' "$out/built.txt" && fail "a coverage build failed"
+[ "$(grep -c '^built ' "$out/built.txt")" -eq "$count" ] || fail "$count builds listed, $(grep -c '^built ' "$out/built.txt") built"
 built=$(date +%s)
 
 # runs, the unit benches and the long tests first
@@ -101,6 +105,12 @@ awk '{ print $1 }' "$out/tests.txt" | sort -u | while read -r name; do
 done || exit 1
 xargs -P "$jobs" -L 1 bash -c 'run "$@"' _ < "$out/tests.txt" | sort > "$out/results.txt"
 cat "$out/results.txt"
+awk '{ print $1 "." $2 "." $3 }' "$out/tests.txt" | sort > "$out/listed.txt"
+awk '$1 == "PASS" || $1 == "FAIL" { print $2 }' "$out/results.txt" | sort > "$out/answered.txt"
+cmp -s "$out/listed.txt" "$out/answered.txt" || {
+  diff "$out/listed.txt" "$out/answered.txt"
+  fail "the coverage runs do not give one result each"
+}
 failed=0
 while read -r verdict tag _; do
   [ "$verdict" = FAIL ] || continue
