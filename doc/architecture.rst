@@ -103,7 +103,8 @@ thb_sched_insert     predecessor and forward decision, same-cycle order, queue c
                      ready signals
 thb_sched_queues     read and write queue, cross order, registered per-bank summaries and
                      ``bank_queued``
-thb_sched_queue      one queue: entries, age matrix, ready stage and the picks of each queue
+thb_sched_queue      one queue: entries, age matrix, ready stage and the picks of each queue,
+                     and the refresh hold of the write queue
 thb_sched_cross      order between read and write entries
 thb_sched_oldest     oldest-first grant over one request vector
 thb_sched_mode       read and write modes, watermarks and the hold of the aged mode
@@ -163,17 +164,24 @@ column command every cycle. A request inserted into an empty queue is loaded
 straight into the candidate register, unless its line has a pending
 predecessor.
 
-The ACT pick takes the oldest request whose bank is closed, is not blocked for
-refresh and has ``act_soon`` set. An ACT offer is held while only limits of the
-pseudo-channel or channel block it (tRRD, tRREFD, tFAW, the row bus). It is
-replaced if its own bank becomes blocked or no longer needs it. An ACT
-therefore leaves in the first slot the timing engine allows. The PRE candidate
-is a bank open to a row that no request able to issue hits and that the oldest
-waiting request needs. A read counts in read mode, a write in write mode once
-it holds a staging register, a write with RMW reads due in either mode, and no
-request that the age cap blocks. A write that waits for a staging register
-therefore never keeps a row open against the writes that hold one, and younger
-hits never keep a row open against the aged owner of the bank. The PRE
+The ACT and PRE picks count the same requests. A read counts in read mode, a
+write in write mode once it holds a staging register, a write with RMW reads
+due in either mode, and no request that the age cap blocks. The ACT pick takes
+the oldest request that counts whose bank is closed, is not blocked for
+refresh and has ``act_soon`` set. In write mode it also takes a write that
+waits for a staging register, if no register holder waits for its bank, so
+that the row is open by the time the write is loaded. An ACT offer is held
+while only limits of the pseudo-channel or channel block it (tRRD, tRREFD,
+tFAW, the row bus), also across a change of mode. It is replaced if its own
+bank becomes blocked or open. An ACT therefore leaves in the first slot the
+timing engine allows. The PRE candidate is a bank open to a row that no
+request that counts hits and that the oldest waiting request that counts
+needs. A write that waits for a staging register therefore never keeps a row
+open against the writes that hold one, and younger hits never keep a row open
+against the aged owner of the bank. In write mode a row opened for a waiting
+write is closed only for a register holder of the bank, which also stops
+further ACTs for the waiting writes, so a bank cannot alternate between ACT and
+PRE. The PRE
 candidate is never a bank with a column candidate or with a line half issued.
 
 A line's column commands go out on consecutive column turns of the
@@ -249,8 +257,12 @@ Each pseudo-channel has twelve staging registers in the command path. The
 scheduler loads an idle one for the oldest write whose chain predecessor has
 issued, whose bank has no older aged request and whose bank is not blocked for
 a refresh (``ref_block``), and never loads the same register in two
-consecutive cycles. Writes to a bank under refresh wait for the block to end,
-so they cannot hold every register while the writes to other banks stall. In ECC
+consecutive cycles. Writes to a bank under refresh wait for the block to end.
+The write queue then keeps the bank in a refresh hold until ``act_soon`` of
+the bank rises (tRFCSB or tRFC after the refresh) or the bank is open. While
+the hold lasts, its writes that are not aged go to the stage pick only when no
+other write is ready for it. They cannot take the registers that the writes to
+other banks wait for, and an aged write keeps the form of its latency bound. In ECC
 mode the atoms that are not full are merge atoms. For each, an RMW read (a RD
 tagged with the staging register) is offered. A WR is offered only when its
 staging register is ready. Staging never waits for a write that cannot issue,
@@ -346,7 +358,11 @@ and so are the WDB releases, one a cycle.
 
 Read capture keeps a tag FIFO of 32 reads per pseudo-channel, pushed when a RD
 issues and popped when its atom arrives, which sets the RL limit of full-rate
-reads given in the interface specification. A captured atom goes
+reads given in the interface specification. The count of the FIFO follows the
+issue in the same cycle, but the tag itself is written one cycle later from a
+register, because the issue is decided late in its cycle. Read data reaches the
+FIFO two cycles after the issue at the earliest, so the tag is always there
+before it. A captured atom goes
 through the ECC decoder in one registered stage and is assembled into a line.
 A line goes to the ROB, and an RMW atom is merged into its staging register
 under the strobes.
@@ -406,6 +422,22 @@ bank of the last REFSB is left out of the first pick of a new round. Two
 REFSBs to one bank in a row would be spaced by tRFCSB, which the urgency bound
 U does not contain, because its F term is tRREFD in per-bank mode.
 
+An urgent per-bank unit raises ``act_hold`` for its pseudo-channel once its
+REFSB is offered and the target bank's own rules allow it, and the top level
+clears the valid bit of that pseudo-channel's scheduler ACT candidate while the
+flag is high. Without it, ACTs to other banks that tRRD and tFAW allow every 6
+slots keep a REFSB that needs tRREFD = 7 slots out for good, and the debt
+passes ``POSTPONE``. The unit does not see the timing engine, so a wait counter
+stands for the bank's own rules. It is loaded with ceil(tRP/2) - 1 cycles when
+the unit's PRE issues, and with ceil((Y + tRP)/2) - 1 cycles when the settle
+wait ends on a closed target, since an RDA or WRA issued before the block may
+still be waiting for its precharge. The hold can therefore start late, which
+the urgency bound absorbs, but never before the bank allows the REFSB, except
+after a REFSB to the same bank within tRFCSB. ``act_hold`` is a flop and clears
+in the cycle after the REFSB issues. The scheduler keeps its ACT candidate
+register while the hold is high, so the offer comes back unchanged. The only
+new logic on the ACT path is one AND gate on the candidate's valid bit.
+
 =============================  ====================================================
 assertion                      rule
 =============================  ====================================================
@@ -422,6 +454,11 @@ withdrawn_pull_in_releases     a dropped sequence is idle with no block in the
                                next cycle
 pull_in_gives_way              no PRE, PREA, REF or REFSB of a pull-in issues once
                                the scheduler has been busy for two cycles
+act_hold_only_for_refsb        the ACT hold is high only while a per-bank unit
+                               waits for its REFSB
+act_hold_released              the ACT hold is low in the cycle after the REFSB
+act_held_for_refresh           no scheduler ACT issues while its pseudo-channel's
+                               hold is high (top level)
 =============================  ====================================================
 
 The power manager (``thb_refresh_power``) withdraws a power command that has

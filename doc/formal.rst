@@ -66,8 +66,10 @@ task                     unit and harness                                  mode 
 ``timing_deep``          as ``timing_bmc``                                 bounded      10
 ``timing_prove``         as ``timing_bmc``, with the induction step        k-induction  10
 ``refresh_prove``        ``thb_refresh``, free TEMP, idle flags, bank      k-induction  20
-                         state and queued banks, maintenance grants
-                         within the urgency bound
+                         state and queued banks, free scheduler ACTs
+                         that the ACT hold stops, maintenance grants
+                         within the urgency bound and REFSBs at tRREFD
+                         from the last ACT
 ``sched_bmc``            ``thb_sched`` of PC0, free requests on two rows   bounded      9
                          and two columns, free issue
 ``fe_bmc``               ``thb_axi_fe`` with 4-entry buffers, an AXI       bounded      12
@@ -81,13 +83,16 @@ task                     unit and harness                                  mode 
 =======================  ================================================  ===========  =====
 
 Depths count cycles from the reset cycle. ``timing_deep``, ``timing_prove``
-and ``fe_bound_order`` are not default tasks (see `Limitations`_). Every task has a
-time limit of 600 s. The bounded front end tasks run in the ``abc bmc3``
+and ``fe_bound_order`` are not default tasks (see `Limitations`_). The time
+limit of a task is 900 s in the timing job, 300 s in the refresh job and 600 s
+in the others, so the default tasks take at most 45 minutes on 2 cores. The
+bounded front end tasks run in the ``abc bmc3``
 engine, which reaches these depths several times faster than the SMT engine.
 
 Each job also has a cover task that reaches the interesting cases (a fifth ACT
-that waits for tFAW, an urgent refresh in each mode, a forwarded read, a
-two-beat burst, the last of eight read bursts, a burst whose two lines go to
+that waits for tFAW, an urgent refresh in each mode, an ACT request stopped
+by the ACT hold of an urgent REFSB, a forwarded read, a two-beat burst, the
+last of eight read bursts, a burst whose two lines go to
 both pseudo-channels, a full ROB, a full AR queue while the ROB is full, and a
 read of the line and ID of a write after its B).
 
@@ -174,6 +179,21 @@ unit is still owed in its round. With these invariants a window of 20
 cycles, which holds a tick and the U slots after it, closes the induction, and
 the proof covers every refresh round, not only the first.
 
+The harness also stands for the scheduler ACTs of each pseudo-channel, as a
+free request in every cycle that issues unless the unit's ACT hold is high. A
+REFSB is granted only when no ACT of its pseudo-channel issues in its cycle or
+the ceil((tRREFD + 1) / 2) - 1 cycles before, and it is granted at the latest
+once that spacing holds and its own bank allows it: ceil(tRP / 2) cycles after
+the unit's PRE, or ceil((Y + tRP) / 2) cycles after the request when the target
+was found closed. ACTs in every cycle, which the harness allows, starve a
+REFSB with tRREFD of 2 slots as ACTs every 6 slots starve one of 7. The
+harness checks the wait counter of each unit and the two loaded waits against
+these times, and that a candidate of the power manager is a power command or a
+PREA, so that a stale REFSB of the power manager cannot start the induction.
+With the hold forced low, the induction step fails on the urgency check and a
+bounded run of 40 cycles reaches a debt past ``POSTPONE`` at step 34. With the
+hold the task passes, so the U bound covers it.
+
 The bounded proofs state the derivation of their depth in their ``.sby`` file.
 The scheduler harness has no device timing, because issue is a free input, so
 its depth of 9 cycles is set by the selection pipeline: two requests to one
@@ -236,7 +256,8 @@ Running
 
 ``make formal`` runs ``formal/run.sh``, which runs the default tasks of every
 job, as many at once as ``nproc`` gives (``FORMAL_JOBS`` overrides it). A task
-passes only when SymbiYosys reports PASS. A failed, undecided, errored or
+passes only when SymbiYosys reports PASS. The tasks with the longest time limit
+start first. A failed, undecided, errored or
 timed-out task fails the target. Each task prints its status, mode, depth and
 run time.
 
@@ -245,21 +266,24 @@ Results
 
 The table gives one run of ``make formal`` on a machine of 8 cores that also
 ran a coverage build and a synthesis run (load average 10 to 20). The whole run
-took about 13 minutes. It was not run on a machine with 2 cores.
+took about 13 minutes. The column "2 cores" gives a later run of
+``make formal JOBS=2`` held to 2 cores of the same machine, on the split
+scheduler and the retimed timing engine, under a load average of 15 to 60.
+Every task passed and the whole run took 919 s.
 
-=================  ========  ======  ==============================================
-task               result    time    reached
-=================  ========  ======  ==============================================
-``refresh_prove``  PASS      40 s    proof by k-induction
-``refresh_cover``  PASS      36 s    both urgent cases
-``sched_bmc``      PASS      264 s   depth 9
-``sched_cover``    PASS      243 s   every case
-``timing_bmc``     PASS      482 s   depth 7
-``timing_cover``   PASS      523 s   every case
-``fe_bmc``         PASS      124 s   depth 12
-``fe_bound``       PASS      138 s   depth 28
-``fe_cover``       PASS      92 s    every case, the last at step 11
-=================  ========  ======  ==============================================
+=================  ========  ======  =======  ==============================================
+task               result    time    2 cores  reached
+=================  ========  ======  =======  ==============================================
+``refresh_prove``  PASS      40 s    15 s     proof by k-induction
+``refresh_cover``  PASS      36 s    12 s     both urgent cases
+``sched_bmc``      PASS      264 s   169 s    depth 9
+``sched_cover``    PASS      243 s   187 s    every case
+``timing_bmc``     PASS      482 s   533 s    depth 7
+``timing_cover``   PASS      523 s   571 s    every case
+``fe_bmc``         PASS      124 s   69 s     depth 12
+``fe_bound``       PASS      138 s   147 s    depth 28
+``fe_cover``       PASS      92 s    108 s    every case, the last at step 11
+=================  ========  ======  =======  ==============================================
 
 The front end rows come from a later run of the front end tasks alone, four
 at once with ``fe_bound_order``, on the same machine under a load average of
@@ -272,6 +296,17 @@ REFSB choice and the round check were added.
 
 In an earlier run under a heavier load, ``timing_deep`` (then the default
 timing task) reached step 7 of 10 within its 600 s.
+
+The timing tasks were run again on their own, with SymbiYosys and without the
+time limit, on the engine as it now stands and on the same machine under a load
+average of 25 to 65. ``timing_bmc`` passed at depth 7 in 287 s (110 s of
+processor time), and ``timing_cover`` reached every case in 478 s.
+``timing_deep`` passed the first 9 of its 10 cycles in 37 minutes and had not
+decided the tenth after 25 more minutes, so the table is proved bounded at 9
+cycles. Nine cycles leave 14 slots of commands after the two load cycles, which
+hold every rule of up to 12 slots, but not the 14-slot WRA to ACT chain or a
+second full tFAW window. The base case of ``timing_prove`` passed 8 cycles in 23
+minutes, and its induction step had not decided after 48 minutes.
 
 The induction step of ``timing_prove``, run on its own under that load,
 had not decided after 18 minutes. ``fe_bound`` with two bursts of each
