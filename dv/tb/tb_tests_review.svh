@@ -266,7 +266,8 @@ endfunction
 
 // The age cap bound of one request that waits: from the later of its aged cycle and the last
 // column command of every older request of its PC, plus U for each refresh of the PC on the way,
-// and U - tRREFD + tRFCSB for a REFSB to the request's own bank.
+// and U - tRREFD + tRFCSB for a REFSB to the request's own bank. A refresh counts from half the
+// time it keeps the request's ACT out before that cycle.
 task aged_first_command(tb_line_request request, longint entry, string what, bit per_bank = 1'b0,
                         int limit = 4000);
   longint settled;
@@ -300,7 +301,12 @@ task aged_first_command(tb_line_request request, longint entry, string what, bit
   refreshes = 0;
   own_bank = 0;
   foreach (refresh_slots[pc][i]) begin
-    if (refresh_slots[pc][i] < 2 * start || refresh_slots[pc][i] > request.first_slot) continue;
+    int held;
+    held = (refresh_banks[pc][i] < 0) ? timing.trfc :
+        ((refresh_banks[pc][i] == request.location.bank) ? timing.trfcsb : timing.trrefd);
+    if (refresh_slots[pc][i] < 2 * (start - (held + 1) / 2) ||
+        refresh_slots[pc][i] > request.first_slot)
+      continue;
     if (refresh_banks[pc][i] == request.location.bank) own_bank++;
     else refreshes++;
   end

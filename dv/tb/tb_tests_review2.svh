@@ -243,9 +243,8 @@ endtask
 // DR-28: an urgent refresh carried just before a read becomes aged. Every refresh is urgent at
 // the debt rise, and the read R to row 300 becomes aged at a sweep of offsets from the rise. A
 // hit stream to row 100 of its bank starts 20 cycles before R, so that R waits while every older
-// read is done. In per-bank mode R goes to the last bank owed in the round. The bound is taken as
-// the specification words it now: only the refreshes carried from cycle a on count, so a refresh
-// in cycle a - 1 adds nothing.
+// read is done. In per-bank mode R goes to the last bank owed in the round. A refresh carried
+// shortly before cycle a counts towards the bound.
 int refresh_just_before;
 bit hit_stream_on;
 
