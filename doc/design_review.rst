@@ -398,8 +398,14 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        lowered write streaming with per-bank refresh from 96.7% to 96.3%, and
        to 95.1% with ECC, because the writes of the refreshed bank were then
        loaded only just before their ACT. With the writes of a held bank taken
-       last, both stay at 96.7%. The interface specification (section
-       Selection order) and the architecture state the rule.
+       last, both stay at 96.7%. The two-to-one mix of ``test_mixed_stream``,
+       which has no target, went from 78.1% to 75.9%. A variant that let the
+       held writes take registers while more than four were idle gave 80.6%
+       on the mix but 95.8% on write streaming with ECC, and with two 74.3%
+       and 96.6%, so the mix moves by a few points with small changes of the
+       staging order and the rule that keeps both streaming figures was kept.
+       The interface specification (section Selection order) and the
+       architecture state the rule.
      - ``test_dr29_write_stall_after_refsb`` (the owed bank's twelve writes
        between writes to four open banks, at five offsets from the debt rise),
        ``test_write_streaming``, ``test_write_streaming_ecc``
