@@ -10,7 +10,7 @@ the review of the exact age cap, the twelve staging lines, the withdrawn
 pull-ins, the bus turns and the response time, made after the RTL of those
 changes was built. Each was built as a directed test and run, and the row gives
 the outcome. Rows DR-27 to DR-30 come from a second review of the changed rules,
-made on the documents alone.
+made on the documents alone, and were handled in the same way.
 Test names are top-level tests of the testbench unless the row says otherwise.
 
 .. list-table::
