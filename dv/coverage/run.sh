@@ -11,8 +11,9 @@ here=dv/coverage
 known=dv/known_issues.txt
 started=$(date +%s)
 
+# to stderr, so that a failure inside a redirected block is still seen
 fail() {
-  echo "FAIL $*"
+  echo "FAIL $*" >&2
   exit 1
 }
 
