@@ -187,6 +187,35 @@ proof that does not finish fails. At most two rows may be waived in
 ``dv/mutants/survivors.txt`` is a known survivor that waits for a test. Every
 other survivor fails the run.
 
+Whole run
+---------
+
+``make ci`` runs ``lint``, ``elab``, ``test``, ``coverage``, ``formal`` and
+``mutants`` in that order, each with ``JOBS`` jobs at a time, and ``.ci/run``
+calls it. Every target counts what it ran and fails on a listed run, build,
+task or row that gives no result. The time limits that bound a run are 900 s
+for a test or a mutant row, 1,800 s for a coverage run and the limit of each
+formal task, which the formal verification manual gives under Harnesses and
+modes.
+
+The table gives one run of ``make ci JOBS=2`` held to 2 cores of an 8-core
+machine (``taskset -c 0,1``), on the RTL before the scheduler split and the
+retimed timing engine. Other work kept the machine under a load average of 25
+to 75 during the run, so the times are longer than on an idle machine with 2
+cores. Every target passed.
+
+==========  ========  =====================================================
+target      time      note
+==========  ========  =====================================================
+lint        237 s     nine builds in Verilator and slang
+elab        2 s
+test        801 s     86 runs, the longest 66 s
+coverage    1,690 s   builds 1,665 s, runs 25 s
+formal      1,113 s   8 tasks, the longest ``timing_cover`` at 721 s
+mutants     394 s     30 rows
+all         4,237 s   ``make ci``
+==========  ========  =====================================================
+
 Results
 -------
 
