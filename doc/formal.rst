@@ -80,12 +80,12 @@ task                     unit and harness                                  mode 
                          one write
 =======================  ================================================  ===========  =====
 
-Depths count cycles from the reset cycle. ``timing_deep``, ``timing_prove``
-and ``fe_bound_order`` are not default tasks (see `Limitations`_). The time
-limit of a task is 900 s in the timing job, 300 s in the refresh job and 600 s
-in the others, so the default tasks take at most 45 minutes on 2 cores. The
-bounded front end tasks run in the ``abc bmc3``
-engine, which reaches these depths several times faster than the SMT engine.
+Depths count cycles from the reset cycle. ``timing_deep``, ``timing_prove`` and
+``fe_bound_order`` are not default tasks (see `Limitations`_). The time limit
+of a task is 900 s in the timing job, 300 s in the refresh job and 600 s in the
+others, so the default tasks take at most 45 minutes on 2 cores. The bounded
+front end tasks run in the ``abc bmc3`` engine, which reaches these depths
+several times faster than the SMT engine.
 
 Each job also has a cover task that reaches the interesting cases (a fifth ACT
 that waits for tFAW, an urgent refresh in each mode, a forwarded read, a
@@ -239,9 +239,8 @@ Running
 ``make formal`` runs ``formal/run.sh``, which runs the default tasks of every
 job, as many at once as ``nproc`` gives (``FORMAL_JOBS`` overrides it). A task
 passes only when SymbiYosys reports PASS. The tasks with the longest time limit
-start first. A failed, undecided, errored or
-timed-out task fails the target. Each task prints its status, mode, depth and
-run time.
+start first. A failed, undecided, errored or timed-out task fails the target.
+Each task prints its status, mode, depth and run time.
 
 Results
 -------
