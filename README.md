@@ -63,5 +63,102 @@ The test command is `make ci`, which runs `make lint`, `make elab`, `make test`,
 | `make synth` | full-size synthesis for ASAP7 at the slow corner and 425 MHz (outside CI) |
 | `make pnr` | synthesis, a gate-level run, place and route of the whole design at both corners, the report check, the equivalence of the routed netlist and the reset check from X (outside CI, about 50 minutes with 6 jobs) |
 
-The tool commands and versions are kept in `tools/`, described in `tools/README.rst`.
+The tool commands and versions are kept in `tools/`, described in `tools/README.rst`. The order, limits and
+per-target times of a CI run are given in `doc/verification.rst`.
 
+## Measured results
+
+The figures below are from the reference timing set of `doc/interface.rst` at the default parameters. The `make test`
+figures were taken on the landed RTL.
+
+| figure | measured | target | make target |
+| --- | --- | --- | --- |
+| streaming page-hit reads, both pseudo-channels, per-bank refresh | 99.6% data-bus utilization | at least 90% | `make test` (`test_target_streaming`) |
+| the same with all-bank refresh (no REF falls in the window, see known issues) | 100% | reported only | `make test` (`test_target_streaming`) |
+| the same at RL 57, the largest RL served at the full rate | 99.0% | at least 90% | `make test` (`test_read_rl_range`) |
+| random single-atom reads, adaptive paging | 0.395 ACT per CK | at least 0.38 | `make test` (`test_target_random_read`) |
+| ACTs later than the earliest legal slot, tFAW-bound and tRRD-bound patterns | 0 | 0 | `make test` (`test_target_act_earliest`) |
+| idle read latency, open row, AR handshake to first R beat | 16 cycles | at most 18 | `make test` (`test_target_idle_latency`) |
+| the same to a closed bank | 22 cycles | reported only | `make test` (`test_target_idle_latency`) |
+| full-line write streaming, both pseudo-channels, per-bank refresh, non-ECC and ECC | 96.7% and 96.7% | at least 90% | `make test` (`test_write_streaming`, `test_write_streaming_ecc`) |
+| the same with all-bank refresh, window after the debt can reach its limit | 89.7% | reported only | `make test` (`test_write_streaming`) |
+| two reads to one write, reset watermarks, per-bank refresh | 75.9% | reported only | `make test` (`test_mixed_stream`) |
+| worst setup slack, slow corner, 2,353 ps, unbuffered netlist | -124 ps (343 endpoints, TNS -23,687 ps) | 0 | `make synth` |
+| the same in the timing engine, from the candidate registers through legality, packer and issue | +172 ps | 0 | `make synth` |
+| slack with the synthesis estimate of layout (wires, clock tree, buffers) | +32 ps | 235 ps (10% of the period) | `make synth` |
+| cells, area, registers | 373,591 cells, 58,370 um2, 59,545 registers, 29 register-file macros | | `make synth` |
+| paths from an input port to an output port | 0 | 0 | `make synth` |
+| RTL line and branch coverage, Verilator, merged over the default and low-end builds | 99.1% of lines (978 of 987), 94.4% of branches (1,119 of 1,186) | 90% | `make coverage` |
+| test-plan cover points | 241 of 242 hit, 1 waived | every point hit or waived | `make coverage` |
+| formal proofs | 9 of 9 default tasks pass: refresh debt and per-bank round by k-induction (k = 20), timing table bounded at 7 cycles, scheduler at 9, front end at 12, the AXI response time at 28, and a cover task for each harness | every task passes | `make formal` |
+| mutants | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived (deliberate test bugs on copies of the RTL) | at most two waived | `make mutants` |
+| `make ci` wall time, 8 cores | 18 minutes: lint, elab and test 468 s (test 364 s), coverage 169 s, formal 138 s, mutants 323 s | | `make ci` |
+| `make ci JOBS=2` wall time, pinned to two cores (`taskset -c 0,1`), RTL before the scheduler split and the retimed engine, loaded machine | 71 minutes: lint 237 s, test 801 s, coverage 1,690 s, formal 1,113 s, mutants 394 s | at most 90 minutes | `make ci` |
+| layout of the whole design, default parameters: cells, area, utilization | 422,225 cells, 62,645 um2, 53.6% | | `make pnr` |
+| setup WNS at the slow (WC) and fast (BC) corners, 2,353 ps | +420.9 ps and +980.5 ps, TNS 0 | 0 | `make pnr` |
+| hold WNS at WC and BC | +13.4 ps and +11.8 ps, TNS 0 | 0 | `make pnr` |
+| hold buffers inserted by layout | 2,788 (1,558 at the clock tree, 1,230 at global route) | | `make pnr` |
+| router DRC violations, unrouted nets | 0 and 0 | 0 | `make pnr` |
+| routed netlist against the RTL, equivalence checker | equal | equal | `make pnr` |
+| `test_smoke_rw` on the synthesized netlist, control outputs known after reset from X (synthesized and routed) | passed, passed | pass | `make pnr` |
+
+The `make pnr` figures were taken on revision 7d76b61, from a clean start that took 50 minutes with 6 jobs. The
+landed RTL adds to that revision the registered read tag write of the command path, the staging rule in a bank's
+refresh wait and the ACT hold of an urgent per-bank refresh, none of which has been laid out.
+
+## Known issues
+
+Each line is a failing check, a missed target, a weakness found by a probe or a step not yet run, with its reason.
+
+- Static timing at 425 MHz is not met on the landed RTL (`make synth`): the worst setup slack of the unbuffered
+  netlist is -124 ps on 343 endpoints, in the reorder buffer's pick, the scheduler's write-queue chain pointers and the
+  refresh unit's bank block, and the layout estimate meets the clock with 32 ps to spare against a goal of 235 ps.
+  The timing engine, rebuilt from registered legality bits, has +172 ps. The best figures of this revision were
+  0 failing endpoints, a worst slack of +27 ps and an estimate of +220 ps, on the RTL before the ACT hold of an
+  urgent per-bank refresh and the staging rule in a bank's refresh wait were added. Two rounds of fixes were made,
+  and static slack moves by 70 to 100 ps between synthesis runs of nearly the same RTL.
+- The layout (`make pnr`) was run on revision 7d76b61, which met setup and hold at both corners. The landed RTL
+  changes five RTL files since then (read tag write, ACT hold, refresh-wait staging) and has not been laid out.
+- Formal (`make formal`): the timing table is bounded at 7 cycles in CI; without a time limit it reached 9 of the
+  10 cycles that the longest rule at formal size needs, in 37 minutes, and its induction step did not decide, so
+  it is not proved by induction. The scheduler proof is bounded at depth 9. Two front-end tasks use 4-entry
+  buffers in place of 8, because filling 8-entry queues does not finish within the limit. The response-time task
+  (`fe_bound`) covers one burst of each direction at depth 28, and the task with a younger read
+  (`fe_bound_order`, depth 30) runs outside CI. The 7 cycles that the read response bound of the specification
+  allows for younger beats already queued are argued, not proved. The refresh-debt proof holds one formal-size set
+  of timings.
+- A per-bank refresh goes to the free bank used most recently, not least recently as first planned, because a
+  sequential stream opens next the bank it used least recently. Least-recently-used order gave 84% to 86% write
+  streaming, most-recently-used 96.7% (`make test`, `test_write_streaming`). `doc/architecture.rst` states the rule.
+- The rule that the last refreshed bank sits out the first pick of a new round does not cover a round that picks
+  b, c and then b again at its boundary. The second REFSB to b can then wait up to tRFCSB, which the urgency bound
+  U does not contain. With the reference tRFCSB it stays within U. With tRFCSB near 600 slots the debt could pass
+  POSTPONE. No test builds this case yet.
+- The all-bank streaming figures of reads and writes hold no REF, because the refreshes pulled in after init cover
+  the window. `test_write_streaming` also reports a later window that holds four REFs per pseudo-channel (89.7%).
+- The 2:1 read and write mix reaches 75.9% (`make test`, `test_mixed_stream`), held back by the read and write
+  turnarounds of the scheduler. It is a reported figure.
+- The write staging holds twelve lines per pseudo-channel (about 14,000 flops), and each scheduler keeps a
+  QUEUE_DEPTH x QUEUE_DEPTH order matrix. The registered legality of the timing engine added about 4,000 flops,
+  about half of them ok bits that could come from compare bits shared by all banks.
+- `test_review_stress` sends no read to a line that a pending read already holds, because the testbench's order
+  monitor charges a forwarded read with the commands of a younger read of the same line. The stress test checks
+  the response-time bound of every response, not the age-cap bound L.
+- The fairness and order checks of the testbench read the candidate and legality signals between units, because
+  "offered" is not visible at the ports. In the gate-level run the offer monitor gets empty nets, so the fairness
+  check does nothing there. The packer assertion `a_act_ahead_of_pre` checks slot 0 only.
+- The write term of the age-cap bound L for twelve staging holders is derived in the specification by an argument
+  on the selection rules. `test_dr26_staging_holders` meets it, and no proof covers it.
+- `test_pre_ref_one_cycle` and `test_act_pre_col_one_cycle` report how many such cycles they made, and only
+  `make coverage` fails when their cover points are missed. Since the refresh changes, `test_pre_ref_one_cycle`
+  makes a single cycle with a PRE and a REF (11 before), so that cover point rests on one event.
+- Mutant m34 is waived (APB setup decode, equivalent only under the protocol). The rows proved equivalent are
+  proved at the default parameters, and assertions are not part of those proofs.
+- `make ci JOBS=2` on two cores was measured at 71 minutes on the RTL before the scheduler split and the retimed
+  engine, with other work loading the machine. The landed RTL has 109 test runs in place of 86 and one more
+  formal task, and a two-core run of it had not finished when this revision landed. Its 8-core figure of 18 minutes
+  was taken in two runs, the first stopping at a stale coverage exclusion that was then corrected.
+- Coverage leaves out the high-end build, whose C++ compile alone took over 15 minutes, so that end runs in
+  `make lint` and `make test` only. One cover point is waived (`dv/coverage/cover_waivers.txt`): two refreshes in
+  one cycle, which the refresh manager never offers. Nine RTL lines and 67 branches are not reached, and the
+  cases they stand for have not been worked out.
