@@ -12,7 +12,7 @@ known=dv/known_issues.txt
 started=$(date +%s)
 
 fail() {
-  echo "FAIL $*"
+  echo "FAIL $*" >&2
   exit 1
 }
 
