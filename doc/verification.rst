@@ -216,6 +216,14 @@ mutants     394 s     30 rows
 all         4,237 s   ``make ci``
 ==========  ========  =====================================================
 
+On the split scheduler and the retimed timing engine, runs held to 2 cores
+under a load average of 15 to 60 took 283 s for ``lint`` and ``elab``, 660 s
+for ``make test`` (105 runs), 604 s for ``make coverage`` (builds 542 s) and
+919 s for ``make formal`` (9 tasks). ``make mutants`` took 582 s on 4 cores.
+That coverage run reached 99.2% of lines (966 of 974), 94.3% of branches
+(1,102 of 1,168) and 241 of 242 cover points, with one waived. The test run
+failed ``test_review_stress`` with seed 3, on an order check of the testbench.
+
 Results
 -------
 
