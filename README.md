@@ -94,6 +94,7 @@ figures were taken on the landed RTL.
 | mutants | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived (deliberate test bugs on copies of the RTL) | at most two waived | `make mutants` |
 | `make ci` wall time, 8 cores | 18 minutes: lint, elab and test 468 s (test 364 s), coverage 169 s, formal 138 s, mutants 323 s | | `make ci` |
 | `make ci JOBS=2` wall time, pinned to two cores (`taskset -c 0,1`), RTL before the scheduler split and the retimed engine, loaded machine | 71 minutes: lint 237 s, test 801 s, coverage 1,690 s, formal 1,113 s, mutants 394 s | at most 90 minutes | `make ci` |
+| the same targets on two cores on the reworked RTL, run one by one, loaded machine | lint 281 s, test 660 s, coverage 604 s, formal 919 s (mutants 582 s on four cores) | | `make ci` |
 | layout of the whole design, default parameters: cells, area, utilization | 422,225 cells, 62,645 um2, 53.6% | | `make pnr` |
 | setup WNS at the slow (WC) and fast (BC) corners, 2,353 ps | +420.9 ps and +980.5 ps, TNS 0 | 0 | `make pnr` |
 | hold WNS at WC and BC | +13.4 ps and +11.8 ps, TNS 0 | 0 | `make pnr` |
@@ -154,10 +155,11 @@ Each line is a failing check, a missed target, a weakness found by a probe or a 
   makes a single cycle with a PRE and a REF (11 before), so that cover point rests on one event.
 - Mutant m34 is waived (APB setup decode, equivalent only under the protocol). The rows proved equivalent are
   proved at the default parameters, and assertions are not part of those proofs.
-- `make ci JOBS=2` on two cores was measured at 71 minutes on the RTL before the scheduler split and the retimed
-  engine, with other work loading the machine. The landed RTL has 109 test runs in place of 86 and one more
-  formal task, and a two-core run of it had not finished when this revision landed. Its 8-core figure of 18 minutes
-  was taken in two runs, the first stopping at a stale coverage exclusion that was then corrected.
+- `make ci JOBS=2` on two cores was measured whole at 71 minutes only on the RTL before the scheduler split and the
+  retimed engine, with other work loading the machine. On the reworked RTL its targets were run one by one on two
+  cores (about 41 minutes without mutants, which ran on four cores), and no whole two-core run of the landed RTL
+  finished before it landed. Its 8-core figure of 18 minutes was taken in two runs, the first stopping at a stale
+  coverage exclusion that was then corrected.
 - Coverage leaves out the high-end build, whose C++ compile alone took over 15 minutes, so that end runs in
   `make lint` and `make test` only. One cover point is waived (`dv/coverage/cover_waivers.txt`): two refreshes in
   one cycle, which the refresh manager never offers. Nine RTL lines and 67 branches are not reached, and the
