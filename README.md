@@ -61,7 +61,7 @@ The test command is `make ci`, which runs `make lint`, `make elab`, `make test`,
 | `make mutants` | the 30 drawn mutants of `dv/mutants/table.tsv`, each run against its test on a copy of the RTL, and the equivalence proofs of the rows that no test can catch |
 | `make model` | the Murphi models of the per-line ordering protocol and the selection pipeline (outside CI) |
 | `make synth` | full-size synthesis for ASAP7 at the slow corner and 425 MHz (outside CI) |
-| `make pnr` | synthesis, a gate-level run, place and route of the whole design at both corners, the report check, the equivalence of the routed netlist and the reset check from X (outside CI, about 50 minutes with 6 jobs) |
+| `make pnr` | synthesis, a gate-level run, place and route of the whole design at both corners, the report check, the equivalence of the routed netlist and the reset check from X (outside CI, about 25 minutes with 8 jobs) |
 
 The tool commands and versions are kept in `tools/`, described in `tools/README.rst`. The order, limits and
 per-target times of a CI run are given in `doc/verification.rst`.
@@ -92,20 +92,20 @@ figures were taken on the landed RTL.
 | test-plan cover points | 241 of 242 hit, 1 waived | every point hit or waived | `make coverage` |
 | formal proofs | 9 of 9 default tasks pass: refresh debt and per-bank round by k-induction (k = 20), timing table bounded at 7 cycles, scheduler at 9, front end at 12, the AXI response time at 28, and a cover task for each harness | every task passes | `make formal` |
 | mutants | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived (deliberate test bugs on copies of the RTL) | at most two waived | `make mutants` |
-| `make ci` wall time, 8 cores | 18 minutes: lint, elab and test 468 s (test 364 s), coverage 169 s, formal 138 s, mutants 323 s | | `make ci` |
+| `make ci` wall time, 8 cores | 16.6 minutes (`.ci/run` on a clean clone, test 308 s, formal 153 s, mutants 178 s) | | `make ci` |
 | `make ci JOBS=2` wall time, pinned to two cores (`taskset -c 0,1`), RTL before the scheduler split and the retimed engine, loaded machine | 71 minutes: lint 237 s, test 801 s, coverage 1,690 s, formal 1,113 s, mutants 394 s | at most 90 minutes | `make ci` |
 | the same targets on two cores on the reworked RTL, run one by one, loaded machine | lint 281 s, test 660 s, coverage 604 s, formal 919 s (mutants 582 s on four cores) | | `make ci` |
-| layout of the whole design, default parameters: cells, area, utilization | 422,225 cells, 62,645 um2, 53.6% | | `make pnr` |
-| setup WNS at the slow (WC) and fast (BC) corners, 2,353 ps | +420.9 ps and +980.5 ps, TNS 0 | 0 | `make pnr` |
-| hold WNS at WC and BC | +13.4 ps and +11.8 ps, TNS 0 | 0 | `make pnr` |
-| hold buffers inserted by layout | 2,788 (1,558 at the clock tree, 1,230 at global route) | | `make pnr` |
+| layout of the whole design, default parameters: cells, area, utilization | 424,975 cells, 62,827 um2, 53.6% | | `make pnr` |
+| setup WNS at the slow (WC) and fast (BC) corners, 2,353 ps | +275.4 ps and +926.9 ps, TNS 0 | 0 | `make pnr` |
+| hold WNS at WC and BC | +19.2 ps and +13.5 ps, TNS 0 | 0 | `make pnr` |
+| hold buffers inserted by layout | 3,224 (1,682 at the clock tree, 1,542 at global route) | | `make pnr` |
 | router DRC violations, unrouted nets | 0 and 0 | 0 | `make pnr` |
 | routed netlist against the RTL, equivalence checker | equal | equal | `make pnr` |
 | `test_smoke_rw` on the synthesized netlist, control outputs known after reset from X (synthesized and routed) | passed, passed | pass | `make pnr` |
 
-The `make pnr` figures were taken on revision 7d76b61, from a clean start that took 50 minutes with 6 jobs. The
-landed RTL adds to that revision the registered read tag write of the command path, the staging rule in a bank's
-refresh wait and the ACT hold of an urgent per-bank refresh, none of which has been laid out.
+The `make pnr` figures were taken on the landed RTL, from a clean start that took 24 minutes with 8 jobs. An
+earlier run on the revision before the last refresh and staging changes gave the same verdicts (setup +420.9 ps at
+WC, hold +11.8 ps at BC, 2,788 hold buffers).
 
 ## Known issues
 
@@ -118,8 +118,6 @@ Each line is a failing check, a missed target, a weakness found by a probe or a 
   0 failing endpoints, a worst slack of +27 ps and an estimate of +220 ps, on the RTL before the ACT hold of an
   urgent per-bank refresh and the staging rule in a bank's refresh wait were added. Two rounds of fixes were made,
   and static slack moves by 70 to 100 ps between synthesis runs of nearly the same RTL.
-- The layout (`make pnr`) was run on revision 7d76b61, which met setup and hold at both corners. The landed RTL
-  changes five RTL files since then (read tag write, ACT hold, refresh-wait staging) and has not been laid out.
 - Formal (`make formal`): the timing table is bounded at 7 cycles in CI; without a time limit it reached 9 of the
   10 cycles that the longest rule at formal size needs, in 37 minutes, and its induction step did not decide, so
   it is not proved by induction. The scheduler proof is bounded at depth 9. Two front-end tasks use 4-entry
@@ -158,8 +156,7 @@ Each line is a failing check, a missed target, a weakness found by a probe or a 
 - `make ci JOBS=2` on two cores was measured whole at 71 minutes only on the RTL before the scheduler split and the
   retimed engine, with other work loading the machine. On the reworked RTL its targets were run one by one on two
   cores (about 41 minutes without mutants, which ran on four cores), and no whole two-core run of the landed RTL
-  finished before it landed. Its 8-core figure of 18 minutes was taken in two runs, the first stopping at a stale
-  coverage exclusion that was then corrected.
+  finished before it landed.
 - Coverage leaves out the high-end build, whose C++ compile alone took over 15 minutes, so that end runs in
   `make lint` and `make test` only. One cover point is waived (`dv/coverage/cover_waivers.txt`): two refreshes in
   one cycle, which the refresh manager never offers. Nine RTL lines and 67 branches are not reached, and the
