@@ -103,7 +103,8 @@ figures were taken on the landed RTL.
 | routed netlist against the RTL, equivalence checker | equal | equal | `make pnr` |
 | `test_smoke_rw` on the synthesized netlist, control outputs known after reset from X (synthesized and routed) | passed, passed | pass | `make pnr` |
 
-The `make pnr` figures were taken on the landed RTL, from a clean start that took 24 minutes with 8 jobs. An
+The `make pnr` and `make synth` figures were taken on the landed RTL (revision 5d55afe for the layout, dbc1676 for
+synthesis, both with the RTL of this revision), the layout from a clean start that took 24 minutes with 8 jobs. An
 earlier run on the revision before the last refresh and staging changes gave the same verdicts (setup +420.9 ps at
 WC, hold +11.8 ps at BC, 2,788 hold buffers).
 
