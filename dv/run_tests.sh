@@ -16,11 +16,20 @@ mkdir -p "$BUILD"
 # random state drawn from its seed.
 export FOUR_STATE_RUNS="test_smoke_rw.1 test_regs_reset.1"
 
+# name of a run: test, seed and the build parameters
+run_tag() {
+  local tag="$1.$2" param
+  shift 2
+  for param in "$@"; do tag="$tag.${param#-G}"; done
+  echo "$tag"
+}
+export -f run_tag
+
 run_one() {
   local name=$1 seed=$2
   shift 2
-  local tag="$name.$seed" files top param state=""
-  for param in "$@"; do tag="$tag.${param#-G}"; done
+  local tag files top state=""
+  tag=$(run_tag "$name" "$seed" "$@")
   case $name in
     unit_*)
       files=dv/unit/${name#unit_}/files.f
@@ -56,9 +65,8 @@ sort "$BUILD/results.txt"
 
 # every listed run must give exactly one verdict
 while read -r name seed params; do
-  tag="$name.$seed"
-  for param in $params; do tag="$tag.${param#-G}"; done
-  echo "$tag"
+  # shellcheck disable=SC2086
+  run_tag "$name" "$seed" $params
 done <"$BUILD/list.txt" | sort >"$BUILD/listed.txt"
 awk '$1 == "PASS" || $1 == "FAIL" { print $2 }' "$BUILD/results.txt" | sort >"$BUILD/answered.txt"
 missing=$(diff "$BUILD/listed.txt" "$BUILD/answered.txt" | grep -c '^[<>]')
