@@ -50,17 +50,17 @@ module thb_cmd_stage
   typedef logic [ATOMS_PER_LINE-1:0] atom_mask_t;
 
   // stage state
-  logic       [  STAGES_PER_PC-1:0]                                             held;
-  logic       [  STAGES_PER_PC-1:0][ WDB_IDX_WIDTH-1:0]                         wdb;
-  atom_mask_t [  STAGES_PER_PC-1:0]                                             atoms;
-  atom_mask_t [  STAGES_PER_PC-1:0]                                             merge_wait;
-  atom_mask_t [  STAGES_PER_PC-1:0]                                             merged;
-  logic       [  STAGES_PER_PC-1:0]                                             filled;
-  atom_mask_t [  STAGES_PER_PC-1:0]                                             encoded;
-  logic       [  STAGES_PER_PC-1:0]                                             last_issued;
-  logic       [  STAGES_PER_PC-1:0][ATOMS_PER_LINE-1:0][CODEWORDS_PER_ATOM-1:0] read_ue;
-  logic       [  STAGES_PER_PC-1:0][ATOMS_PER_LINE-1:0][        ATOM_WIDTH-1:0] data;
-  logic       [  STAGES_PER_PC-1:0][ATOMS_PER_LINE-1:0][        ATOM_BYTES-1:0] mask;
+  logic       [STAGES_PER_PC-1:0]                                             held;
+  logic       [STAGES_PER_PC-1:0][ WDB_IDX_WIDTH-1:0]                         wdb;
+  atom_mask_t [STAGES_PER_PC-1:0]                                             atoms;
+  atom_mask_t [STAGES_PER_PC-1:0]                                             merge_wait;
+  atom_mask_t [STAGES_PER_PC-1:0]                                             merged;
+  logic       [STAGES_PER_PC-1:0]                                             filled;
+  atom_mask_t [STAGES_PER_PC-1:0]                                             encoded;
+  logic       [STAGES_PER_PC-1:0]                                             last_issued;
+  logic       [STAGES_PER_PC-1:0][ATOMS_PER_LINE-1:0][CODEWORDS_PER_ATOM-1:0] read_ue;
+  logic       [STAGES_PER_PC-1:0][ATOMS_PER_LINE-1:0][        ATOM_WIDTH-1:0] data;
+  logic       [STAGES_PER_PC-1:0][ATOMS_PER_LINE-1:0][        ATOM_BYTES-1:0] mask;
 
   // An atom's mask holds its strobes until the atom is encoded and its check bits
   // after that. The strobes are last read by the merge and the poison rule, and both
@@ -70,18 +70,18 @@ module thb_cmd_stage
   end
 
   // encoder choice, one atom a cycle
-  logic                                                                         choice_valid;
-  logic       [STAGE_IDX_WIDTH-1:0]                                             choice_stage;
-  logic                                                                         choice_atom;
-  logic                                                                         stored_valid;
-  logic       [STAGE_IDX_WIDTH-1:0]                                             stored_stage;
-  logic                                                                         stored_atom;
-  atom_mask_t [  STAGES_PER_PC-1:0]                                             stored_select;
-  logic                                                                         bypass_valid;
-  logic                                                                         bypass_atom;
-  logic                                                                         encode_valid;
-  logic       [STAGE_IDX_WIDTH-1:0]                                             encode_stage;
-  logic                                                                         encode_atom;
+  logic                             choice_valid;
+  logic       [STAGE_IDX_WIDTH-1:0] choice_stage;
+  logic                             choice_atom;
+  logic                             stored_valid;
+  logic       [STAGE_IDX_WIDTH-1:0] stored_stage;
+  logic                             stored_atom;
+  atom_mask_t [  STAGES_PER_PC-1:0] stored_select;
+  logic                             bypass_valid;
+  logic                             bypass_atom;
+  logic                             encode_valid;
+  logic       [STAGE_IDX_WIDTH-1:0] encode_stage;
+  logic                             encode_atom;
 
   // a full atom is encoded straight from the WDB line as it arrives, which
   // saves a cycle on every write
@@ -424,7 +424,9 @@ module thb_cmd_stage
   a_stored_waits_encode :
   assert property (@(posedge clk) disable iff (!rst_n)
       stored_valid |-> held[stored_stage] && !encoded[stored_stage][stored_atom] &&
-      $onehot(stored_select));
+      $onehot(
+      stored_select
+  ));
   a_send_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
       head_due && !(head.odd && head.half_sent) |-> !second_due);

@@ -221,21 +221,21 @@ package thb_pkg;
   } thb_slot_data_t;
 
   typedef struct packed {
-    logic                                          dram_rst_n;
-    logic                                          cke;
-    thb_row_slot_t [NUM_SLOTS-1:0]                 row;
-    thb_col_slot_t [NUM_SLOTS-1:0]                 col;
-    thb_slot_data_t [NUM_PC-1:0][NUM_SLOTS-1:0]    wdata;
+    logic                                       dram_rst_n;
+    logic                                       cke;
+    thb_row_slot_t [NUM_SLOTS-1:0]              row;
+    thb_col_slot_t [NUM_SLOTS-1:0]              col;
+    thb_slot_data_t [NUM_PC-1:0][NUM_SLOTS-1:0] wdata;
   } thb_phy_req_t;
 
   typedef struct packed {
-    logic                                          ready;
-    logic [TEMP_WIDTH-1:0]                         temp;
-    logic                                          cattrip;
-    logic [NUM_PC-1:0]                             par_ca;
-    logic [NUM_PC-1:0]                             par_wd;
-    logic [NUM_PC-1:0]                             par_rd;
-    thb_slot_data_t [NUM_PC-1:0][NUM_SLOTS-1:0]    rdata;
+    logic                                       ready;
+    logic [TEMP_WIDTH-1:0]                      temp;
+    logic                                       cattrip;
+    logic [NUM_PC-1:0]                          par_ca;
+    logic [NUM_PC-1:0]                          par_wd;
+    logic [NUM_PC-1:0]                          par_rd;
+    thb_slot_data_t [NUM_PC-1:0][NUM_SLOTS-1:0] rdata;
   } thb_phy_rsp_t;
 
   // run-time configuration from the register file
@@ -281,11 +281,11 @@ package thb_pkg;
   } thb_sched_cfg_t;
 
   typedef struct packed {
-    logic                             enable;
-    logic                             per_bank;
-    logic [3:0]                       postpone;
-    logic [3:0]                       pull_in;
-    thb_rate_e [NUM_TEMP_CODES-1:0]   temp_rate;
+    logic                           enable;
+    logic                           per_bank;
+    logic [3:0]                     postpone;
+    logic [3:0]                     pull_in;
+    thb_rate_e [NUM_TEMP_CODES-1:0] temp_rate;
   } thb_ref_cfg_t;
 
   typedef struct packed {
@@ -308,22 +308,22 @@ package thb_pkg;
 
   // line requests from the front end to a scheduler
   typedef struct packed {
-    logic                                pc;
-    logic [MAX_BANK_WIDTH-1:0]           bank;
-    logic [MAX_ROW_WIDTH-1:0]            row;
-    logic [LINE_COL_WIDTH-1:0]           col;
-    logic [ATOMS_PER_LINE-1:0]           atoms;
-    logic [ROB_IDX_WIDTH-1:0]            rob;
+    logic                      pc;
+    logic [MAX_BANK_WIDTH-1:0] bank;
+    logic [MAX_ROW_WIDTH-1:0]  row;
+    logic [LINE_COL_WIDTH-1:0] col;
+    logic [ATOMS_PER_LINE-1:0] atoms;
+    logic [ROB_IDX_WIDTH-1:0]  rob;
   } thb_rd_req_t;
 
   typedef struct packed {
-    logic                                pc;
-    logic [MAX_BANK_WIDTH-1:0]           bank;
-    logic [MAX_ROW_WIDTH-1:0]            row;
-    logic [LINE_COL_WIDTH-1:0]           col;
-    logic [ATOMS_PER_LINE-1:0]           atoms;
-    logic [ATOMS_PER_LINE-1:0]           full;
-    logic [WDB_IDX_WIDTH-1:0]            wdb;
+    logic                      pc;
+    logic [MAX_BANK_WIDTH-1:0] bank;
+    logic [MAX_ROW_WIDTH-1:0]  row;
+    logic [LINE_COL_WIDTH-1:0] col;
+    logic [ATOMS_PER_LINE-1:0] atoms;
+    logic [ATOMS_PER_LINE-1:0] full;
+    logic [WDB_IDX_WIDTH-1:0]  wdb;
   } thb_wr_req_t;
 
   // forwarded read, copied from a WDB slot into the forward buffer
@@ -400,10 +400,10 @@ package thb_pkg;
 
   // read line returned to the front end
   typedef struct packed {
-    logic                      valid;
-    logic [ROB_IDX_WIDTH-1:0]  rob;
-    logic [LINE_WIDTH-1:0]     data;
-    logic                      error;
+    logic                     valid;
+    logic [ROB_IDX_WIDTH-1:0] rob;
+    logic [LINE_WIDTH-1:0]    data;
+    logic                     error;
   } thb_rd_line_t;
 
   // atom on its way through the decoder
@@ -469,10 +469,10 @@ package thb_pkg;
 
   // refresh and power status
   typedef struct packed {
-    logic                                       shutdown;
-    logic                                       shutdown_done;
-    thb_power_e                                 power;
-    logic [NUM_PC-1:0][DEBT_WIDTH-1:0]          debt;
+    logic                              shutdown;
+    logic                              shutdown_done;
+    thb_power_e                        power;
+    logic [NUM_PC-1:0][DEBT_WIDTH-1:0] debt;
   } thb_ref_stat_t;
 
 endpackage

@@ -24,81 +24,81 @@ module thb_top
   localparam int unsigned RW = CFG.ROW_WIDTH;
 
   // configuration and status
-  thb_rcfg_t     rcfg;
-  logic          init_done;
-  logic          init_cke;
-  logic          dram_rst_n;
-  thb_ref_stat_t ref_stat;
-  thb_err_log_t  err_log;
-  thb_irq_t      ecc_irq;
-  thb_irq_t      ref_irq;
+  thb_rcfg_t                                                           rcfg;
+  logic                                                                init_done;
+  logic                                                                init_cke;
+  logic                                                                dram_rst_n;
+  thb_ref_stat_t                                                       ref_stat;
+  thb_err_log_t                                                        err_log;
+  thb_irq_t                                                            ecc_irq;
+  thb_irq_t                                                            ref_irq;
 
   // front end to schedulers
-  thb_rd_req_t                    rd_req;
-  logic        [NUM_PC-1:0]       rd_req_valid;
-  logic        [NUM_PC-1:0]       rd_req_ready;
-  thb_wr_req_t                    wr_req;
-  logic        [NUM_PC-1:0]       wr_req_valid;
-  logic        [NUM_PC-1:0]       wr_req_ready;
-  thb_fwd_t    [NUM_PC-1:0]       fwd;
-  logic        [NUM_PC-1:0]       fwd_ready;
-  logic        [WDB_COUNT_WIDTH-1:0] wdb_count;
-  logic                           fe_idle;
-  logic        [NUM_PC-1:0]       sched_idle;
-  logic                           dp_idle;
+  thb_rd_req_t                                                         rd_req;
+  logic          [         NUM_PC-1:0]                                 rd_req_valid;
+  logic          [         NUM_PC-1:0]                                 rd_req_ready;
+  thb_wr_req_t                                                         wr_req;
+  logic          [         NUM_PC-1:0]                                 wr_req_valid;
+  logic          [         NUM_PC-1:0]                                 wr_req_ready;
+  thb_fwd_t      [         NUM_PC-1:0]                                 fwd;
+  logic          [         NUM_PC-1:0]                                 fwd_ready;
+  logic          [WDB_COUNT_WIDTH-1:0]                                 wdb_count;
+  logic                                                                fe_idle;
+  logic          [         NUM_PC-1:0]                                 sched_idle;
+  logic                                                                dp_idle;
 
   // WDB read port and release
-  logic                     wdb_rd_valid;
-  logic [WDB_IDX_WIDTH-1:0] wdb_rd_slot;
-  logic                     wdb_rd_ready;
-  logic                     wdb_rd_data_valid;
-  thb_wdb_line_t            wdb_rd_data;
-  logic                     wdb_release_valid;
-  logic [WDB_IDX_WIDTH-1:0] wdb_release_slot;
+  logic                                                                wdb_rd_valid;
+  logic          [  WDB_IDX_WIDTH-1:0]                                 wdb_rd_slot;
+  logic                                                                wdb_rd_ready;
+  logic                                                                wdb_rd_data_valid;
+  thb_wdb_line_t                                                       wdb_rd_data;
+  logic                                                                wdb_release_valid;
+  logic          [  WDB_IDX_WIDTH-1:0]                                 wdb_release_slot;
 
   // read lines into the ROB
-  thb_rd_line_t [NUM_PC-1:0] rd_line;
+  thb_rd_line_t  [         NUM_PC-1:0]                                 rd_line;
 
   // candidates, legality and issue
-  thb_row_cand_t [NUM_ROW_CAND-1:0]                   row_cand;
-  thb_col_cand_t [NUM_COL_CAND-1:0]                   col_cand;
-  logic          [NUM_ROW_CAND-1:0][NUM_SLOTS-1:0]    row_ok;
-  logic          [NUM_COL_CAND-1:0][NUM_SLOTS-1:0]    col_ok;
-  logic          [NUM_CAND-1:0][NUM_CAND-1:0]         pair_cross;
-  logic          [NUM_ROW_CAND-1:0][NUM_COL_CAND-1:0] pair_same;
-  logic          [NUM_ROW_CAND-1:0]                   row_issue;
-  logic          [NUM_COL_CAND-1:0]                   col_issue;
-  thb_row_slot_t [NUM_SLOTS-1:0]                      issue_row;
-  thb_col_slot_t [NUM_SLOTS-1:0]                      issue_col;
+  thb_row_cand_t [   NUM_ROW_CAND-1:0]                                 row_cand;
+  thb_col_cand_t [   NUM_COL_CAND-1:0]                                 col_cand;
+  logic          [   NUM_ROW_CAND-1:0][         NUM_SLOTS-1:0]         row_ok;
+  logic          [   NUM_COL_CAND-1:0][         NUM_SLOTS-1:0]         col_ok;
+  logic          [       NUM_CAND-1:0][          NUM_CAND-1:0]         pair_cross;
+  logic          [   NUM_ROW_CAND-1:0][      NUM_COL_CAND-1:0]         pair_same;
+  logic          [   NUM_ROW_CAND-1:0]                                 row_issue;
+  logic          [   NUM_COL_CAND-1:0]                                 col_issue;
+  thb_row_slot_t [      NUM_SLOTS-1:0]                                 issue_row;
+  thb_col_slot_t [      NUM_SLOTS-1:0]                                 issue_col;
 
   // bank state and blocks
-  logic [NUM_PC-1:0][NB-1:0]         bank_open;
-  logic [NUM_PC-1:0][NB-1:0][RW-1:0] bank_row;
-  logic [NUM_PC-1:0][NB-1:0]         act_soon;
-  logic [NUM_PC-1:0][NB-1:0]         ref_block;
-  logic [NUM_PC-1:0]                 act_hold;
-  thb_row_cand_t [NUM_PC-1:0]        sched_act;
-  logic [NUM_PC-1:0][NB-1:0]         bank_queued;
+  logic          [         NUM_PC-1:0][                NB-1:0]         bank_open;
+  logic          [         NUM_PC-1:0][                NB-1:0][RW-1:0] bank_row;
+  logic          [         NUM_PC-1:0][                NB-1:0]         act_soon;
+  logic          [         NUM_PC-1:0][                NB-1:0]         ref_block;
+  logic          [         NUM_PC-1:0]                                 act_hold;
+  thb_row_cand_t [         NUM_PC-1:0]                                 sched_act;
+  logic          [         NUM_PC-1:0][                NB-1:0]         bank_queued;
 
   // write staging
-  thb_stg_load_t [NUM_PC-1:0]                     stg_load;
-  logic          [NUM_PC-1:0][STAGES_PER_PC-1:0]  stg_idle;
-  logic          [NUM_PC-1:0][STAGES_PER_PC-1:0]  stg_ready;
+  thb_stg_load_t [         NUM_PC-1:0]                                 stg_load;
+  logic          [         NUM_PC-1:0][     STAGES_PER_PC-1:0]         stg_idle;
+  logic          [         NUM_PC-1:0][     STAGES_PER_PC-1:0]         stg_ready;
 
   // decoder and encoder
-  logic         [NUM_PC-1:0]                     dec_in_valid;
-  thb_atom_t    [NUM_PC-1:0]                     dec_in;
-  thb_dec_tag_t [NUM_PC-1:0]                     dec_in_tag;
-  logic         [NUM_PC-1:0]                     dec_out_valid;
-  thb_atom_t    [NUM_PC-1:0]                     dec_out;
-  thb_dec_tag_t [NUM_PC-1:0]                     dec_out_tag;
-  logic         [NUM_PC-1:0][CODEWORDS_PER_ATOM-1:0] dec_out_ce;
-  logic         [NUM_PC-1:0][CODEWORDS_PER_ATOM-1:0] dec_out_ue;
-  logic         [NUM_PC-1:0][ATOM_WIDTH-1:0]     enc_data;
-  logic         [NUM_PC-1:0][CODEWORDS_PER_ATOM-1:0] enc_poison;
-  logic         [NUM_PC-1:0][ATOM_CHECK_WIDTH-1:0] enc_check;
-  thb_rmw_err_t [NUM_PC-1:0]                     rmw_err;
-  logic         [NUM_PC-1:0]                     phy_err;
+  logic          [         NUM_PC-1:0]                                 dec_in_valid;
+  thb_atom_t     [         NUM_PC-1:0]                                 dec_in;
+  thb_dec_tag_t  [         NUM_PC-1:0]                                 dec_in_tag;
+  logic          [         NUM_PC-1:0]                                 dec_out_valid;
+  thb_atom_t     [         NUM_PC-1:0]                                 dec_out;
+  thb_dec_tag_t  [         NUM_PC-1:0]                                 dec_out_tag;
+  logic          [         NUM_PC-1:0][CODEWORDS_PER_ATOM-1:0]         dec_out_ce;
+  logic          [         NUM_PC-1:0][CODEWORDS_PER_ATOM-1:0]         dec_out_ue;
+  logic          [         NUM_PC-1:0][        ATOM_WIDTH-1:0]         enc_data;
+  logic          [         NUM_PC-1:0][CODEWORDS_PER_ATOM-1:0]         enc_poison;
+  logic          [         NUM_PC-1:0][  ATOM_CHECK_WIDTH-1:0]         enc_check;
+  thb_rmw_err_t  [         NUM_PC-1:0]                                 rmw_err;
+  logic          [         NUM_PC-1:0]                                 phy_err;
 
   thb_axi_fe #(
       .CFG      (CFG),
@@ -302,24 +302,24 @@ module thb_top
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_regs (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .apb_req    (apb_req),
-      .apb_rsp    (apb_rsp),
-      .rcfg       (rcfg),
-      .init_done  (init_done),
-      .dram_rst_n (dram_rst_n),
-      .init_cke   (init_cke),
-      .phy_ready  (phy_rsp.ready),
-      .init_row   (row_cand[RC_INIT]),
-      .init_col   (col_cand[CC_INIT]),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb_req       (apb_req),
+      .apb_rsp       (apb_rsp),
+      .rcfg          (rcfg),
+      .init_done     (init_done),
+      .dram_rst_n    (dram_rst_n),
+      .init_cke      (init_cke),
+      .phy_ready     (phy_rsp.ready),
+      .init_row      (row_cand[RC_INIT]),
+      .init_col      (col_cand[CC_INIT]),
       .init_row_issue(row_issue[RC_INIT]),
       .init_col_issue(col_issue[CC_INIT]),
-      .ref_stat   (ref_stat),
-      .err_log    (err_log),
-      .ecc_irq    (ecc_irq),
-      .ref_irq    (ref_irq),
-      .irq        (irq)
+      .ref_stat      (ref_stat),
+      .err_log       (err_log),
+      .ecc_irq       (ecc_irq),
+      .ref_irq       (ref_irq),
+      .irq           (irq)
   );
 
 `ifndef SYNTHESIS

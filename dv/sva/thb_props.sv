@@ -6,21 +6,20 @@ module thb_props
     parameter type axi_rsp_t = thb_axi_rsp_t,
     parameter int unsigned RESPONSE_LIMIT = 20000
 ) (
-    input logic                                                   clk,
-    input logic                                                   rst_n,
-    input axi_req_t                                               axi_req,
-    input axi_rsp_t                                               axi_rsp,
-    input thb_rcfg_t                                              rcfg,
-    input logic                                                   init_done,
-    input thb_ref_stat_t                                          ref_stat,
-    input thb_row_slot_t [     NUM_SLOTS-1:0]                     issue_row,
-    input thb_col_slot_t [     NUM_SLOTS-1:0]                     issue_col,
-    input thb_col_cand_t [  NUM_COL_CAND-1:0]                     col_cand,
-    input logic          [  NUM_COL_CAND-1:0]                     col_issue,
-    input logic          [        NUM_PC-1:0][CFG.NUM_BANKS-1:0]  bank_open,
-    input logic          [        NUM_PC-1:0][CFG.NUM_BANKS-1:0]
-                                             [CFG.ROW_WIDTH-1:0]  bank_row,
-    input thb_power_e                                             power
+    input logic                                                                   clk,
+    input logic                                                                   rst_n,
+    input axi_req_t                                                               axi_req,
+    input axi_rsp_t                                                               axi_rsp,
+    input thb_rcfg_t                                                              rcfg,
+    input logic                                                                   init_done,
+    input thb_ref_stat_t                                                          ref_stat,
+    input thb_row_slot_t [   NUM_SLOTS-1:0]                                       issue_row,
+    input thb_col_slot_t [   NUM_SLOTS-1:0]                                       issue_col,
+    input thb_col_cand_t [NUM_COL_CAND-1:0]                                       col_cand,
+    input logic          [NUM_COL_CAND-1:0]                                       col_issue,
+    input logic          [      NUM_PC-1:0][CFG.NUM_BANKS-1:0]                    bank_open,
+    input logic          [      NUM_PC-1:0][CFG.NUM_BANKS-1:0][CFG.ROW_WIDTH-1:0] bank_row,
+    input thb_power_e                                                             power
 );
 
   localparam int unsigned ID_WIDTH = CFG.AXI_ID_WIDTH;
@@ -128,8 +127,8 @@ module thb_props
     longint unsigned     start;
   } write_t;
 
-  read_t           reads      [logic [ID_WIDTH-1:0]][$];
-  write_t          writes     [$];
+  read_t           reads        [logic [ID_WIDTH-1:0]][$];
+  write_t          writes       [$];
   longint unsigned cycle;
   longint unsigned aw_count;
   longint unsigned w_count;
@@ -176,8 +175,8 @@ module thb_props
         end
       end
       if (ar_fire) begin
-        reads[axi_req.ar.id[ID_WIDTH-1:0]].push_back('{
-            beats: int'(axi_req.ar.len) + 1, taken: 0, start: cycle});
+        reads[axi_req.ar.id[ID_WIDTH-1:0]].push_back('{beats: int'(axi_req.ar.len) + 1, taken: 0,
+                                                     start: cycle});
       end
 
       // B of the oldest open write burst
@@ -228,21 +227,21 @@ endmodule
 
 bind thb_top thb_props #(
     .CFG      (CFG),
-    .axi_req_t(type(axi_req)),
-    .axi_rsp_t(type(axi_rsp))
+    .axi_req_t(type (axi_req)),
+    .axi_rsp_t(type (axi_rsp))
 ) u_props (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .axi_req   (axi_req),
-    .axi_rsp   (axi_rsp),
-    .rcfg      (rcfg),
-    .init_done (init_done),
-    .ref_stat  (ref_stat),
-    .issue_row (issue_row),
-    .issue_col (issue_col),
-    .col_cand  (col_cand),
-    .col_issue (col_issue),
-    .bank_open (bank_open),
-    .bank_row  (bank_row),
-    .power     (u_timing.power)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .axi_req  (axi_req),
+    .axi_rsp  (axi_rsp),
+    .rcfg     (rcfg),
+    .init_done(init_done),
+    .ref_stat (ref_stat),
+    .issue_row(issue_row),
+    .issue_col(issue_col),
+    .col_cand (col_cand),
+    .col_issue(col_issue),
+    .bank_open(bank_open),
+    .bank_row (bank_row),
+    .power    (u_timing.power)
 );

@@ -6,15 +6,15 @@ module thb_timing_monitor
     parameter int unsigned AGE_WIDTH = 7,
     parameter int          AGE_NEVER = 40
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input thb_timing_t                          timing,
-    input thb_row_slot_t [NUM_SLOTS-1:0]        issue_row,
-    input thb_col_slot_t [NUM_SLOTS-1:0]        issue_col,
-    input logic [NUM_SLOTS-1:0][MAX_ROW_WIDTH-1:0] issue_col_row,
-    input logic [NUM_PC-1:0][NB-1:0]            bank_open,
-    input logic [NUM_PC-1:0][NB-1:0][RW-1:0]    bank_row,
-    input thb_power_e                           power
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input thb_timing_t                                              timing,
+    input thb_row_slot_t [NUM_SLOTS-1:0]                            issue_row,
+    input thb_col_slot_t [NUM_SLOTS-1:0]                            issue_col,
+    input logic          [NUM_SLOTS-1:0][MAX_ROW_WIDTH-1:0]         issue_col_row,
+    input logic          [   NUM_PC-1:0][           NB-1:0]         bank_open,
+    input logic          [   NUM_PC-1:0][           NB-1:0][RW-1:0] bank_row,
+    input thb_power_e                                               power
 );
 
   localparam int unsigned WINDOW_ACTS = 4;
@@ -378,7 +378,8 @@ module thb_timing_monitor
   endfunction
 
   // an auto-precharge lands where an explicit PRE would first be legal, so its age starts negative
-  function automatic age_t auto_precharge(input bank_t bank, input age_t recovery, input thb_timing_t tm);
+  function automatic age_t auto_precharge(input bank_t bank, input age_t recovery,
+                                          input thb_timing_t tm);
     age_t wait_slots;
     wait_slots = recovery;
     if (age_t'(tm.tras) - bank.act > wait_slots) begin
@@ -411,8 +412,7 @@ module thb_timing_monitor
             result.pc[p].bank[b].rd = '0;
           end else begin
             result.pc[p].bank[b].open = 1'b0;
-            result.pc[p].bank[b].pre =
-                auto_precharge(state.pc[p].bank[b], age_t'(tm.trtp), tm);
+            result.pc[p].bank[b].pre  = auto_precharge(state.pc[p].bank[b], age_t'(tm.trtp), tm);
           end
         end
       end
@@ -425,8 +425,8 @@ module thb_timing_monitor
             result.pc[p].bank[b].wr = '0;
           end else begin
             result.pc[p].bank[b].open = 1'b0;
-            result.pc[p].bank[b].pre = auto_precharge(state.pc[p].bank[b],
-                                                      age_t'(tm.wl) + age_t'(2) + age_t'(tm.twr), tm);
+            result.pc[p].bank[b].pre =
+                auto_precharge(state.pc[p].bank[b], age_t'(tm.wl) + age_t'(2) + age_t'(tm.twr), tm);
           end
         end
       end

@@ -133,7 +133,9 @@ always @(posedge clk) begin
     if (axi_rsp.r_valid === 1'b1 && r_ready) begin
       tb_burst finished;
       finished = null;
-      if (model.reads_by_id.exists(int'(axi_rsp.r.id)) && model.reads_by_id[int'(axi_rsp.r.id)].size() != 0)
+      if (model.reads_by_id.exists(
+              int'(axi_rsp.r.id)
+          ) && model.reads_by_id[int'(axi_rsp.r.id)].size() != 0)
         finished = model.reads_by_id[int'(axi_rsp.r.id)][0];
       model.check_r(int'(axi_rsp.r.id), axi_rsp.r.data, axi_rsp.r.resp, axi_rsp.r.last, cycle);
       if (finished != null && finished.beats_seen > finished.len) order.read_done(finished);

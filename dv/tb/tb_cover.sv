@@ -110,19 +110,13 @@ module tb_cover
 
   covergroup cg_power_command;
     cp_cmd: coverpoint row_cmd {
-      bins pde = {ROW_PDE};
-      bins pdx = {ROW_PDX};
-      bins sre = {ROW_SRE};
-      bins srx = {ROW_SRX};
+      bins pde = {ROW_PDE}; bins pdx = {ROW_PDX}; bins sre = {ROW_SRE}; bins srx = {ROW_SRX};
     }
   endgroup
 
   covergroup cg_col_command;
     cp_cmd: coverpoint col_cmd {
-      bins rd = {COL_RD};
-      bins rda = {COL_RDA};
-      bins wr = {COL_WR};
-      bins wra = {COL_WRA};
+      bins rd = {COL_RD}; bins rda = {COL_RDA}; bins wr = {COL_WR}; bins wra = {COL_WRA};
     }
     cp_pc: coverpoint pc {bins pc[] = {0, 1};}
     cp_slot: coverpoint slot {bins slot[] = {0, 1};}
@@ -136,14 +130,9 @@ module tb_cover
   // a row and a column command in the same slot
   covergroup cg_slot_share;
     cp_row: coverpoint share_row {
-      bins act = {KIND_ACT};
-      bins pre = {KIND_PRE};
-      bins ref_any = {KIND_REF};
+      bins act = {KIND_ACT}; bins pre = {KIND_PRE}; bins ref_any = {KIND_REF};
     }
-    cp_col: coverpoint share_col {
-      bins read = {ACCESS_READ};
-      bins write = {ACCESS_WRITE};
-    }
+    cp_col: coverpoint share_col {bins read = {ACCESS_READ}; bins write = {ACCESS_WRITE};}
     x_row_col: cross cp_row, cp_col;
   endgroup
 
@@ -173,9 +162,7 @@ module tb_cover
   // valid bits of slot 0 and slot 1 in the upper and lower bit
   covergroup cg_read_data;
     cp_pattern: coverpoint data_pattern {
-      bins slot0 = {2'b10};
-      bins slot1 = {2'b01};
-      bins both = {2'b11};
+      bins slot0 = {2'b10}; bins slot1 = {2'b01}; bins both = {2'b11};
     }
     cp_pc: coverpoint pc {bins pc[] = {0, 1};}
     x_pattern_pc: cross cp_pattern, cp_pc;
@@ -183,20 +170,14 @@ module tb_cover
 
   covergroup cg_write_data;
     cp_pattern: coverpoint data_pattern {
-      bins slot0 = {2'b10};
-      bins slot1 = {2'b01};
-      bins both = {2'b11};
+      bins slot0 = {2'b10}; bins slot1 = {2'b01}; bins both = {2'b11};
     }
     cp_pc: coverpoint pc {bins pc[] = {0, 1};}
     x_pattern_pc: cross cp_pattern, cp_pc;
   endgroup
 
   covergroup cg_parity;
-    cp_kind: coverpoint parity_kind {
-      bins ca = {0};
-      bins wd = {1};
-      bins rd = {2};
-    }
+    cp_kind: coverpoint parity_kind {bins ca = {0}; bins wd = {1}; bins rd = {2};}
     cp_pc: coverpoint pc {bins pc[] = {0, 1};}
     x_kind_pc: cross cp_kind, cp_pc;
   endgroup
@@ -216,9 +197,7 @@ module tb_cover
 
   covergroup cg_ar @(posedge clk iff (rst_n && axi_req.ar_valid && axi_rsp.ar_ready));
     cp_burst: coverpoint axi_req.ar.burst {
-      bins fixed = {2'b00};
-      bins incr = {2'b01};
-      bins wrap = {2'b10};
+      bins fixed = {2'b00}; bins incr = {2'b01}; bins wrap = {2'b10};
     }
     cp_size: coverpoint axi_req.ar.size {bins size[] = {[0 : 6]};}
     cp_len: coverpoint axi_req.ar.len {
@@ -237,9 +216,7 @@ module tb_cover
 
   covergroup cg_aw @(posedge clk iff (rst_n && axi_req.aw_valid && axi_rsp.aw_ready));
     cp_burst: coverpoint axi_req.aw.burst {
-      bins fixed = {2'b00};
-      bins incr = {2'b01};
-      bins wrap = {2'b10};
+      bins fixed = {2'b00}; bins incr = {2'b01}; bins wrap = {2'b10};
     }
     cp_size: coverpoint axi_req.aw.size {bins size[] = {[0 : 6]};}
     cp_len: coverpoint axi_req.aw.len {
@@ -258,25 +235,19 @@ module tb_cover
 
   covergroup cg_w_strobe @(posedge clk iff (rst_n && axi_req.w_valid && axi_rsp.w_ready));
     cp_strobe: coverpoint strobe {
-      bins none = {STROBE_NONE};
-      bins partial = {STROBE_PARTIAL};
-      bins full = {STROBE_FULL};
+      bins none = {STROBE_NONE}; bins partial = {STROBE_PARTIAL}; bins full = {STROBE_FULL};
     }
   endgroup
 
   covergroup cg_b @(posedge clk iff (rst_n && axi_rsp.b_valid && axi_req.b_ready));
     cp_resp: coverpoint axi_rsp.b.resp {
-      bins okay = {AXI_RESP_OKAY};
-      bins slverr = {AXI_RESP_SLVERR};
-      bins decerr = {AXI_RESP_DECERR};
+      bins okay = {AXI_RESP_OKAY}; bins slverr = {AXI_RESP_SLVERR}; bins decerr = {AXI_RESP_DECERR};
     }
   endgroup
 
   covergroup cg_r @(posedge clk iff (rst_n && axi_rsp.r_valid && axi_req.r_ready));
     cp_resp: coverpoint axi_rsp.r.resp {
-      bins okay = {AXI_RESP_OKAY};
-      bins slverr = {AXI_RESP_SLVERR};
-      bins decerr = {AXI_RESP_DECERR};
+      bins okay = {AXI_RESP_OKAY}; bins slverr = {AXI_RESP_SLVERR}; bins decerr = {AXI_RESP_DECERR};
     }
   endgroup
 
@@ -290,14 +261,8 @@ module tb_cover
   endgroup
 
   covergroup cg_apb @(posedge clk iff (rst_n && apb_req.psel && apb_req.penable && apb_rsp.pready));
-    cp_write: coverpoint apb_req.pwrite {
-      bins read = {0};
-      bins write = {1};
-    }
-    cp_error: coverpoint apb_rsp.pslverr {
-      bins okay = {0};
-      bins error = {1};
-    }
+    cp_write: coverpoint apb_req.pwrite {bins read = {0}; bins write = {1};}
+    cp_error: coverpoint apb_rsp.pslverr {bins okay = {0}; bins error = {1};}
     x_write_error: cross cp_write, cp_error;
   endgroup
 

@@ -207,7 +207,8 @@ package tb_order_pkg;
       burst.lanes(beat, low, high);
       atoms = '0;
       for (int lane = low; lane <= high; lane++) begin
-        if (!burst.is_write || burst.strb[beat][lane]) atoms[lane/(LINE_BYTES/ATOMS_PER_LINE)] = 1'b1;
+        if (!burst.is_write || burst.strb[beat][lane])
+          atoms[lane/(LINE_BYTES/ATOMS_PER_LINE)] = 1'b1;
       end
       return atoms;
     endfunction
@@ -401,8 +402,7 @@ package tb_order_pkg;
       for (int pc = 0; pc < NUM_PC; pc++) begin
         for (int i = 0; i < reads[pc].size(); i++) begin
           if (!act_allowed(pc, reads[pc][i], cycle_index)) reads[pc][i].act_allowed_since = -1;
-          else if (reads[pc][i].act_allowed_since < 0)
-            reads[pc][i].act_allowed_since = cycle_index;
+          else if (reads[pc][i].act_allowed_since < 0) reads[pc][i].act_allowed_since = cycle_index;
           if (!ready_read(pc, reads[pc][i], cycle_index)) reads[pc][i].ready_since = -1;
           else if (reads[pc][i].ready_since < 0) reads[pc][i].ready_since = cycle_index;
         end
@@ -424,7 +424,11 @@ package tb_order_pkg;
         others_ready = 1'b1;
         if (other.sequence_number < chosen.sequence_number &&
             other.ready_since <= cycle_index - window && skipped == null &&
-            !(may_be_aged(other, cycle_index) && may_be_aged(chosen, cycle_index)))
+            !(may_be_aged(
+                other, cycle_index
+            ) && may_be_aged(
+                chosen, cycle_index
+            )))
           skipped = other;
       end
       if (others_ready) contested++;
@@ -455,9 +459,9 @@ package tb_order_pkg;
       int index;
       bit is_write;
       tb_line_request request;
-      pc = int'(cmd.pc);
+      pc   = int'(cmd.pc);
       bank = int'(cmd.bank);
-      row = open_row[pc][bank];
+      row  = open_row[pc][bank];
       if (slot / 2 == last_column_cycle[pc] + 1) back_to_back++;
       last_column_cycle[pc] = slot / 2;
       is_write = cmd.cmd inside {COL_WR, COL_WRA};
@@ -579,9 +583,9 @@ package tb_order_pkg;
             open_row[req.row[s].pc][req.row[s].bank] = int'(req.row[s].row);
             open_since[req.row[s].pc][req.row[s].bank] = slot + timing.trcd;
           end
-          ROW_PRE: open[req.row[s].pc][req.row[s].bank] = 1'b0;
+          ROW_PRE:  open[req.row[s].pc][req.row[s].bank] = 1'b0;
           ROW_PREA: for (int b = 0; b < BANK_LIMIT; b++) open[req.row[s].pc][b] = 1'b0;
-          default: ;
+          default:  ;
         endcase
         if (req.col[s].cmd inside {COL_RD, COL_RDA, COL_WR, COL_WRA}) begin
           if (enabled) column(req.col[s], slot);

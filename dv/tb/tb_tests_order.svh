@@ -8,8 +8,9 @@ task wait_accepted(tb_burst burst, int limit = 2000);
     @(posedge vif.clk);
     waited++;
   end
-  expect_true(burst.t_request != 0, $sformatf("%s to %h not accepted within %0d cycles",
-                                              burst.is_write ? "AW" : "AR", burst.addr, limit));
+  expect_true(
+      burst.t_request != 0, $sformatf(
+      "%s to %h not accepted within %0d cycles", burst.is_write ? "AW" : "AR", burst.addr, limit));
 endtask
 
 // a write is posted, so its B can come before its last WR
@@ -21,8 +22,11 @@ task wait_issued(tb_burst burst, int limit = 5000);
     waited++;
   end
   expect_true(burst.last_column_slot >= 0, $sformatf(
-              "the %s to %h did not issue within %0d cycles", burst.is_write ? "write" : "read",
-              burst.addr, limit));
+              "the %s to %h did not issue within %0d cycles",
+              burst.is_write ? "write" : "read",
+              burst.addr,
+              limit
+              ));
 endtask
 
 task wait_response(tb_burst burst, int limit = 5000);
@@ -32,8 +36,8 @@ task wait_response(tb_burst burst, int limit = 5000);
     @(posedge vif.clk);
     waited++;
   end
-  expect_true(burst.responded, $sformatf("no B for the write to %h within %0d cycles", burst.addr,
-                                         limit));
+  expect_true(burst.responded, $sformatf(
+              "no B for the write to %h within %0d cycles", burst.addr, limit));
 endtask
 
 // a full-line write whose strobes miss at least one byte of each atom it touches
@@ -147,8 +151,8 @@ task test_dr16_bypass_behind_write();
   end
 
   // the case needs a read that arrives while the writes still wait
-  expect_true(behind >= 12, $sformatf("%0d of 48 reads arrived before the last WR of their line",
-                                      behind));
+  expect_true(behind >= 12, $sformatf(
+              "%0d of 48 reads arrived before the last WR of their line", behind));
   $display("dr16: %0d of 48 reads arrived before the last WR of their line", behind);
   check_device_image();
 endtask
@@ -223,10 +227,12 @@ task test_dr17_insert_at_issue();
     if (firsts[i].last_column_slot >= 0 && lead >= 1 && lead <= 3) reached[kinds[i]]++;
   end
   for (int kind = 0; kind < 4; kind++) begin
-    $display("dr17: pair kind %0d, %0d pairs with the second handshake 1 to 3 cycles before the first's last command",
-             kind, reached[kind]);
+    $display(
+        "dr17: pair kind %0d, %0d pairs with the second handshake 1 to 3 cycles before the first's last command",
+        kind, reached[kind]);
     expect_true(reached[kind] >= 2, $sformatf(
-                "pair kind %0d: %0d pairs reached the case, 2 or more needed", kind, reached[kind]));
+                "pair kind %0d: %0d pairs reached the case, 2 or more needed", kind, reached[kind]
+                ));
   end
 endtask
 
@@ -237,24 +243,39 @@ task test_dr18_back_to_back_picks();
   tb_burst burst;
   start();
   for (int pc = 0; pc < NUM_PC; pc++)
-  for (int bank = 0; bank < 2; bank++) prefill_lines(line_address(1'(pc), bank, 30, 0), 16);
+    for (int bank = 0; bank < 2; bank++) prefill_lines(line_address(1'(pc), bank, 30, 0), 16);
   order.start(age_cap);
   for (int i = 0; i < 2000; i++) begin
     int pc;
     int bank;
     int col;
-    pc = $urandom_range(0, 1);
+    pc   = $urandom_range(0, 1);
     bank = $urandom_range(0, 1);
-    col = $urandom_range(0, 15);
-    case ($urandom_range(0, 3))
+    col  = $urandom_range(0, 15);
+    case ($urandom_range(
+        0, 3
+    ))
       0:
-      burst = make_burst(1'b0, $urandom_range(0, 3), line_address(1'(pc), bank, 30, col) + 32 *
-                         $urandom_range(0, 1), 0, 5, BURST_INCR);
+      burst = make_burst(
+          1'b0,
+          $urandom_range(
+              0, 3
+          ),
+          line_address(
+              1'(pc), bank, 30, col
+          ) + 32 * $urandom_range(
+              0, 1
+          ),
+          0,
+          5,
+          BURST_INCR
+      );
       1:
       burst = make_burst(1'b0, $urandom_range(0, 3), line_address(1'b0, bank, 30, col), 1, 6,
                          BURST_INCR);
-      default: burst = make_burst(1'b0, $urandom_range(0, 3), line_address(1'(pc), bank, 30, col), 0,
-                                  6, BURST_INCR);
+      default:
+      burst = make_burst(1'b0, $urandom_range(0, 3), line_address(1'(pc), bank, 30, col), 0, 6,
+                         BURST_INCR);
     endcase
     send_read(burst);
     if ($urandom_range(0, 3) == 0) begin
@@ -293,7 +314,7 @@ task test_oldest_first_reads();
   wait_idle(40000, "read backlog");
   $display("oldest first: %0d of %0d reads issued with another read ready", order.contested,
            order.read_firsts);
-  expect_true(order.contested >= 500, $sformatf(
-              "%0d reads issued with another read ready, the case needs 500 or more",
-              order.contested));
+  expect_true(
+      order.contested >= 500, $sformatf(
+      "%0d reads issued with another read ready, the case needs 500 or more", order.contested));
 endtask

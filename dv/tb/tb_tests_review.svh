@@ -882,8 +882,11 @@ function bit read_lines_free(tb_burst burst);
   foreach (ar_queue[k]) begin
     for (int beat = 0; beat <= burst.len; beat++) begin
       for (int other = 0; other <= ar_queue[k].len; other++)
-      if (longint'(ar_queue[k].beat_address(other)) >> LINE_OFFSET_WIDTH ==
-          longint'(burst.beat_address(beat)) >> LINE_OFFSET_WIDTH)
+      if (longint'(ar_queue[k].beat_address(
+              other
+          )) >> LINE_OFFSET_WIDTH == longint'(burst.beat_address(
+              beat
+          )) >> LINE_OFFSET_WIDTH)
         return 1'b0;
     end
   end
@@ -959,8 +962,20 @@ task test_review_stress();
       // Reads are full lines, and none goes to a line that a pending read holds. A forwarded
       // read stays with the order monitor until its burst completes, and a younger read of its
       // line would be counted against it.
-      burst = make_burst(1'b0, $urandom_range(0, 7), stress_line(banks, pc, b, row, col),
-                         $urandom_range(0, 3), 6, BURST_INCR);
+      burst = make_burst(
+          1'b0,
+          $urandom_range(
+              0, 7
+          ),
+          stress_line(
+              banks, pc, b, row, col
+          ),
+          $urandom_range(
+              0, 3
+          ),
+          6,
+          BURST_INCR
+      );
       if (read_lines_free(burst)) send_read(burst);
     end else if (kind < 65) begin
       col = $urandom_range(0, 7);

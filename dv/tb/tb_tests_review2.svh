@@ -32,7 +32,11 @@ task check_not_starved(tb_line_request request, longint entry, string what);
            entry + age_cap, first_cycle);
   expect_true(first_cycle >= 0 && first_cycle < entry + age_cap, $sformatf(
               "%s: no column command to its bank until it was aged (entered %0d, first column command %0d, AGE_CAP %0d)",
-              what, entry, first_cycle, age_cap));
+              what,
+              entry,
+              first_cycle,
+              age_cap
+              ));
 endtask
 
 // DR-27, read mode: a staged write W to row 5 of bank 2 and younger reads to row 9 of the closed
@@ -50,15 +54,15 @@ task staged_write_in_read_mode(int delay);
   int pres;
   bit stream_done;
   string what;
-  what = $sformatf("staged write and younger reads to another row in read mode, reads %0d cycles behind",
-                   delay);
+  what = $sformatf(
+      "staged write and younger reads to another row in read mode, reads %0d cycles behind", delay);
   default_settings();
   refresh_enable = 1'b0;
   age_cap = 1000;
   apply_reset(10);
   initialize();
   order.start(age_cap, 1'b0);
-  order.watch_pc = 0;
+  order.watch_pc   = 0;
   order.watch_bank = 2;
   order.bank_log.delete();
   stream_done = 1'b0;
@@ -77,7 +81,7 @@ task staged_write_in_read_mode(int delay);
       write_burst = make_burst(1'b1, 2, line_address(1'b0, 2, 5, 0), 0, 6, BURST_INCR);
       send_write(write_burst);
       while (w_queue.size() != 0) @(negedge vif.clk);
-      write_entry = longint'(cycle);
+      write_entry   = longint'(cycle);
       write_request = request_of(write_burst);
       repeat (delay) @(posedge vif.clk);
       for (int i = 0; i < 4; i++) begin
@@ -97,8 +101,8 @@ task staged_write_in_read_mode(int delay);
         automatic int k = i;
         if (read_requests[k] != null)
           fork
-            aged_first_command(read_requests[k], longint'(read_bursts[k].t_request) + 2,
-                               $sformatf("%s, read %0d", what, k), 1'b0, 6000);
+            aged_first_command(read_requests[k], longint'(read_bursts[k].t_request) + 2, $sformatf(
+                               "%s, read %0d", what, k), 1'b0, 6000);
           join_none
       end
       wait fork;
@@ -112,16 +116,16 @@ task staged_write_in_read_mode(int delay);
   first_slot = -1;
   if (write_request != null) first_slot = write_request.first_slot;
   foreach (read_requests[i])
-  if (read_requests[i] != null && read_requests[i].first_slot >= 0 &&
+    if (read_requests[i] != null && read_requests[i].first_slot >= 0 &&
       (first_slot < 0 || read_requests[i].first_slot < first_slot))
-    first_slot = read_requests[i].first_slot;
+      first_slot = read_requests[i].first_slot;
   count_row_commands(2 * write_entry, first_slot, acts, pres);
   $display("%s: %0d ACTs and %0d PREs to bank 2 before its first column command in cycle %0d",
            what, acts, pres, first_slot / 2);
   foreach (read_requests[i])
-  if (read_requests[i] != null)
-    check_not_starved(read_requests[i], longint'(read_bursts[i].t_request) + 2,
-                      $sformatf("%s, read %0d", what, i));
+    if (read_requests[i] != null)
+      check_not_starved(read_requests[i], longint'(read_bursts[i].t_request) + 2, $sformatf(
+                        "%s, read %0d", what, i));
   read_line(line_address(1'b0, 2, 5, 0), 4);
   wait_idle(4000, {what, ", read back"});
   check_device_image();
@@ -170,7 +174,8 @@ task aged_write_without_register();
   held_bank = -1;
   while (waited < 8000) begin
     owed = 0;
-    for (int b = 0; b < num_banks; b++) if (!rules.refreshed_in_round[0][b]) begin
+    for (int b = 0; b < num_banks; b++)
+    if (!rules.refreshed_in_round[0][b]) begin
       owed++;
       held_bank = b;
     end
@@ -202,10 +207,10 @@ task aged_write_without_register();
   send_read(q_burst);
   wait_accepted(q_burst);
   q_handshake = longint'(q_burst.t_request);
-  q_request = request_of(q_burst);
+  q_request   = request_of(q_burst);
   for (int i = 0; i < 12; i++) begin
-    holders.push_back(make_burst(1'b1, 4, line_address(1'b0, other_bank, 5, i + 1), 0, 6,
-                                 BURST_INCR));
+    holders.push_back(make_burst(1'b1, 4, line_address(1'b0, other_bank, 5, i + 1), 0, 6, BURST_INCR
+                      ));
     send_write(holders[i]);
   end
   while (w_queue.size() != 0) @(negedge vif.clk);
@@ -252,8 +257,18 @@ task hit_stream_reads(int bank);
   int n;
   n = 0;
   while (hit_stream_on) begin
-    send_read(make_burst(1'b0, (n % 4 == 3) ? 3 : 0, line_address(1'b0, bank, 100, $urandom_range(
-                         0, 15)) + 32 * $urandom_range(0, 1), 0, 5, BURST_INCR));
+    send_read(make_burst(
+              1'b0,
+              (n % 4 == 3) ? 3 : 0,
+              line_address(
+                  1'b0, bank, 100, $urandom_range(0, 15)
+              ) + 32 * $urandom_range(
+                  0, 1
+              ),
+              0,
+              5,
+              BURST_INCR
+              ));
     n++;
     while (ar_queue.size() > 1) @(posedge vif.clk);
   end
@@ -278,10 +293,11 @@ task aged_after_refresh(bit per_bank, int offsets[$]);
       int waited;
       int owed;
       waited = 0;
-      owed = 0;
+      owed   = 0;
       while (waited < 8000) begin
         owed = 0;
-        for (int b = 0; b < num_banks; b++) if (!rules.refreshed_in_round[0][b]) begin
+        for (int b = 0; b < num_banks; b++)
+        if (!rules.refreshed_in_round[0][b]) begin
           owed++;
           bank = b;
         end
@@ -315,9 +331,10 @@ task aged_after_refresh(bit per_bank, int offsets[$]);
           latest_bank = refresh_banks[0][i];
         end
       end
-      $display("%s: bank %0d, latest %s before cycle a in cycle a - %0d, first column command at a + %0d",
-               what, bank, per_bank ? $sformatf("REFSB (bank %0d)", latest_bank) : "REF",
-               aged_cycle - latest / 2, aged.first_slot / 2 - aged_cycle);
+      $display(
+          "%s: bank %0d, latest %s before cycle a in cycle a - %0d, first column command at a + %0d",
+          what, bank, per_bank ? $sformatf("REFSB (bank %0d)", latest_bank) : "REF",
+          aged_cycle - latest / 2, aged.first_slot / 2 - aged_cycle);
       if (latest >= 0 && aged_cycle - latest / 2 <= ((per_bank ? timing.trfcsb : timing.trfc) + 1) / 2
           && (!per_bank || latest_bank == bank) && aged.first_slot / 2 >= aged_cycle)
         refresh_just_before++;
@@ -362,8 +379,9 @@ task test_dr28_refresh_before_aged();
     cases += offsets.size();
     aged_after_refresh(1'b1, offsets);
   end
-  $display("refresh carried within half its tRFC or tRFCSB before cycle a, read still waiting at a: %0d of %0d runs",
-           refresh_just_before, cases);
+  $display(
+      "refresh carried within half its tRFC or tRFCSB before cycle a, read still waiting at a: %0d of %0d runs",
+      refresh_just_before, cases);
   expect_true(refresh_just_before > 0, "no refresh was carried just before a read became aged");
 endtask
 
@@ -391,7 +409,7 @@ task write_stall_run(int offset);
   default_settings();
   refresh_per_bank = 1'b1;
   refresh_postpone = 1;
-  refresh_pull_in = 0;
+  refresh_pull_in  = 0;
   apply_reset(10);
   initialize();
   order.start(age_cap, 1'b0);
@@ -403,7 +421,8 @@ task write_stall_run(int offset);
   last_bank = -1;
   while (waited < 8000) begin
     owed = 0;
-    for (int b = 0; b < num_banks; b++) if (!rules.refreshed_in_round[0][b]) begin
+    for (int b = 0; b < num_banks; b++)
+    if (!rules.refreshed_in_round[0][b]) begin
       owed++;
       last_bank = b;
     end
@@ -413,16 +432,17 @@ task write_stall_run(int offset);
   end
   expect_true(owed == 1, "the round never came down to one bank");
   for (int i = 0; i < 4; i++) others[i] = (last_bank + 1 + i) % num_banks;
-  what = $sformatf("writes to bank %0d after its REFSB, traffic %0d cycles from the rise", last_bank,
-                   offset);
+  what = $sformatf("writes to bank %0d after its REFSB, traffic %0d cycles from the rise",
+                   last_bank, offset);
   for (int i = 0; i < 4; i++) read_line(line_address(1'b0, others[i], 20, 15), 1);
   wait_idle(2000, {what, ", row opening reads"});
-  expect_true(!rules.refreshed_in_round[0][last_bank], {what, ": the owed bank was refreshed early"});
+  expect_true(!rules.refreshed_in_round[0][last_bank], {what, ": the owed bank was refreshed early"
+              });
 
   wait_phase(0, offset, 2);
-  for (int i = 0; i < 12; i++) write_line(line_address(1'b0, others[i % 4], 20, i / 4), 2);
+  for (int i = 0; i < 12; i++) write_line(line_address(1'b0, others[i%4], 20, i / 4), 2);
   for (int i = 0; i < 12; i++) write_line(line_address(1'b0, last_bank, 40, i), 3);
-  for (int i = 0; i < 24; i++) write_line(line_address(1'b0, others[i % 4], 20, 3 + i / 4), 4);
+  for (int i = 0; i < 24; i++) write_line(line_address(1'b0, others[i%4], 20, 3 + i / 4), 4);
 
   gap = 0;
   gap_end = -1;
@@ -464,12 +484,16 @@ task write_stall_run(int offset);
     end
   end
   wait_idle(6000, what);
-  $display("%s: REFSB to bank %0d in cycle %0d, first WR %0d, longest gap without a WR while writes to other banks waited %0d cycles ending in cycle %0d, limit %0d",
-           what, last_bank, refsb_cycle, first_write, longest_write_gap, gap_end, gap_limit);
+  $display(
+      "%s: REFSB to bank %0d in cycle %0d, first WR %0d, longest gap without a WR while writes to other banks waited %0d cycles ending in cycle %0d, limit %0d",
+      what, last_bank, refsb_cycle, first_write, longest_write_gap, gap_end, gap_limit);
   expect_true(refsb_cycle >= 0, {what, ": no REFSB to the owed bank during the traffic"});
   expect_true(longest_write_gap <= gap_limit, $sformatf(
-              "%s: no WR for %0d cycles while writes to other banks waited, limit %0d", what,
-              longest_write_gap, gap_limit));
+              "%s: no WR for %0d cycles while writes to other banks waited, limit %0d",
+              what,
+              longest_write_gap,
+              gap_limit
+              ));
   for (int i = 0; i < 12; i++) read_line(line_address(1'b0, last_bank, 40, i), 5);
   wait_idle(4000, {what, ", read back"});
   check_device_image();
@@ -506,8 +530,16 @@ task test_dr30_refsb_behind_acts();
     track_debt(running);
     begin
       for (int i = 0; i < reads; i++) begin
-        send_read(make_burst(1'b0, i % 8, line_address(1'b0, i % 15, 20 + i / 15, i % 16) +
-                             32 * (i % 2), 0, 5, BURST_INCR));
+        send_read(make_burst(
+                  1'b0,
+                  i % 8,
+                  line_address(
+                      1'b0, i % 15, 20 + i / 15, i % 16
+                  ) + 32 * (i % 2),
+                  0,
+                  5,
+                  BURST_INCR
+                  ));
         repeat (3) @(posedge vif.clk);
       end
       wait_idle(8000, "reads every 3 cycles");
@@ -521,7 +553,7 @@ task test_dr30_refsb_behind_acts();
       "reads every 3 cycles to banks 0 to 14: %0d REFSBs on PC0, %0d of them to bank 15, worst debt %0d (checker %0d), POSTPONE %0d, STATUS %h",
       refresh_banks[0].size(), bank15_refreshes, worst_debt[0], rules.max_debt_seen[0],
       refresh_postpone, status);
-  expect_true(rules.max_debt_seen[0] <= refresh_postpone && worst_debt[0] <= refresh_postpone,
-              $sformatf("refresh debt of PC0 reached %0d, POSTPONE %0d", rules.max_debt_seen[0],
-                        refresh_postpone));
+  expect_true(
+      rules.max_debt_seen[0] <= refresh_postpone && worst_debt[0] <= refresh_postpone, $sformatf(
+      "refresh debt of PC0 reached %0d, POSTPONE %0d", rules.max_debt_seen[0], refresh_postpone));
 endtask

@@ -14,9 +14,7 @@ function int age_cap_bound(bit is_write);
   close_time = timing.tccd + ((timing.trtp > timing.wl + 2 + timing.twr) ? timing.trtp :
       timing.wl + 2 + timing.twr);
   if (timing.tras > close_time) close_time = timing.tras;
-  bound = 16 + ceil_half(
-      column_turn + 2 * close_time + timing.trp + timing.trcd + 2 * timing.tfaw
-  );
+  bound = 16 + ceil_half(column_turn + 2 * close_time + timing.trp + timing.trcd + 2 * timing.tfaw);
   if (is_write)
     bound += 16 + ceil_half(
         2 * close_time + timing.trp + timing.trcd + timing.tfaw + timing.rl + timing.wl
@@ -31,7 +29,7 @@ task check_owner(tb_line_request owner, longint from_cycle, string what);
   longint until_slot;
   int breaches;
   until_slot = owner.last_slot;
-  breaches = 0;
+  breaches   = 0;
   foreach (order.bank_log[i]) begin
     tb_bank_event entry;
     entry = order.bank_log[i];
@@ -40,14 +38,24 @@ task check_owner(tb_line_request owner, longint from_cycle, string what);
       if (entry.request == owner || !entry.first) continue;
       breaches++;
       if (breaches <= 4)
-        $display("%s: %s of row %0d in slot %0d while the bank is owned", what,
-                 entry.col_cmd.name(), entry.row, entry.slot);
+        $display(
+            "%s: %s of row %0d in slot %0d while the bank is owned",
+            what,
+            entry.col_cmd.name(),
+            entry.row,
+            entry.slot
+        );
     end else if ((entry.row_cmd == ROW_ACT && entry.row != owner.location.row) ||
                  (entry.row_cmd != ROW_ACT && entry.row == owner.location.row)) begin
       breaches++;
       if (breaches <= 4)
-        $display("%s: %s of row %0d in slot %0d while the bank is owned", what,
-                 entry.row_cmd.name(), entry.row, entry.slot);
+        $display(
+            "%s: %s of row %0d in slot %0d while the bank is owned",
+            what,
+            entry.row_cmd.name(),
+            entry.row,
+            entry.slot
+        );
     end
   end
   expect_true(breaches == 0, $sformatf(
@@ -79,9 +87,18 @@ task age_cap_round(int bank, int count, int spacing);
       while (!stream_done) begin
         int stream_bank;
         stream_bank = (n % 4 == 3) ? (bank + 1) % num_banks : bank;
-        send_read(make_burst(1'b0, (n % 4 == 3) ? 3 : 0, line_address(
-                             1'b0, stream_bank, 100, $urandom_range(0, 15)) + 32 * $urandom_range(
-                             0, 1), 0, 5, BURST_INCR));
+        send_read(make_burst(
+                  1'b0,
+                  (n % 4 == 3) ? 3 : 0,
+                  line_address(
+                      1'b0, stream_bank, 100, $urandom_range(0, 15)
+                  ) + 32 * $urandom_range(
+                      0, 1
+                  ),
+                  0,
+                  5,
+                  BURST_INCR
+                  ));
         n++;
         while (ar_queue.size() > 1) @(posedge vif.clk);
       end
@@ -111,18 +128,20 @@ task age_cap_round(int bank, int count, int spacing);
   foreach (aged[k]) begin
     longint aged_cycle;
     longint first_cycle;
-    string what;
+    string  what;
     what = $sformatf("bank %0d aged read %0d of %0d", bank, k, count);
     entry_cycle.push_back(longint'(aged[k].t_request) + 2);
     aged_cycle = entry_cycle[k] + age_cap;
     owner_from = aged_cycle + 8;
     if (previous_last >= 0 && previous_last / 2 > aged_cycle) aged_cycle = previous_last / 2;
-    if (previous_last >= 0 && previous_last / 2 + 1 > owner_from) owner_from = previous_last / 2 + 1;
+    if (previous_last >= 0 && previous_last / 2 + 1 > owner_from)
+      owner_from = previous_last / 2 + 1;
     first_cycle = requests[k].first_slot / 2;
     $display("%s: AR cycle %0d, aged in cycle %0d, first RD in cycle %0d, bound %0d", what,
              aged[k].t_request, entry_cycle[k] + age_cap, first_cycle, aged_cycle + bound);
     expect_true(requests[k].first_slot >= 0 && first_cycle <= aged_cycle + bound, $sformatf(
-                "%s: first RD in cycle %0d, bound cycle %0d", what, first_cycle, aged_cycle + bound));
+                "%s: first RD in cycle %0d, bound cycle %0d", what, first_cycle, aged_cycle + bound
+                ));
     if (k > 0)
       expect_true(requests[k-1].first_slot < requests[k].first_slot, $sformatf(
                   "%s issued before the older aged read", what));
@@ -148,8 +167,8 @@ task test_age_cap_order();
   page_policy = PAGE_ADAPTIVE;
   reg_write(REG_SCHED0, {16'(age_cap), 14'd0, 2'(page_policy)});
   age_cap_round(9, 3, 16);
-  expect_true(order.read_firsts > 800, $sformatf("%0d reads issued, the streams were too short",
-                                                 order.read_firsts));
+  expect_true(order.read_firsts > 800, $sformatf(
+              "%0d reads issued, the streams were too short", order.read_firsts));
 endtask
 
 // Reads and writes of both pseudo-channels, each needing its own ACT, arrive faster than the row
@@ -175,22 +194,46 @@ task test_pc_fairness();
   // row bus
   fork
     for (int i = 0; i < 3000; i++) begin
-      read_line(line_address(1'($urandom_range(0, 1)), $urandom_range(0, num_banks - 1),
-                             $urandom_range(0, 63), $urandom_range(0, 15)), i % 4);
+      read_line(line_address(
+                1'($urandom_range(
+                    0, 1
+                )),
+                $urandom_range(
+                    0, num_banks - 1
+                ),
+                $urandom_range(
+                    0, 63
+                ),
+                $urandom_range(
+                    0, 15)
+                ), i % 4);
       while (ar_queue.size() > 4) @(posedge vif.clk);
     end
     for (int i = 0; i < 3000; i++) begin
-      write_line(line_address(1'($urandom_range(0, 1)), $urandom_range(0, num_banks - 1),
-                              64 + $urandom_range(0, 63), $urandom_range(0, 15)), 4 + i % 4);
+      write_line(line_address(
+                 1'($urandom_range(
+                     0, 1
+                 )),
+                 $urandom_range(
+                     0, num_banks - 1
+                 ),
+                 64 + $urandom_range(
+                     0, 63
+                 ),
+                 $urandom_range(
+                     0, 15)
+                 ), 4 + i % 4);
       while (aw_queue.size() > 4) @(posedge vif.clk);
     end
   join
   wait_idle(40000, "ACT-bound traffic");
-  $display("pc fairness: both offered an allowed ACT in %0d cycles, longest run %0d, widest difference %0d",
-           order.turns[0].cycles_held, order.turns[0].longest_run, order.turns[0].worst);
+  $display(
+      "pc fairness: both offered an allowed ACT in %0d cycles, longest run %0d, widest difference %0d",
+      order.turns[0].cycles_held, order.turns[0].longest_run, order.turns[0].worst);
   expect_true(order.turns[0].cycles_held >= 1000, $sformatf(
               "both PCs offered allowed ACTs in only %0d cycles, the case needs 1000 or more",
-              order.turns[0].cycles_held));
+              order.turns[0].cycles_held
+              ));
 
   // column bus
   page_policy = PAGE_OPEN;
@@ -205,6 +248,7 @@ task test_pc_fairness();
       order.turns[1].cycles_held, order.turns[1].longest_run, order.turns[1].worst);
   expect_true(order.turns[1].cycles_held >= 1000, $sformatf(
               "both PCs offered allowed column commands in only %0d cycles, the case needs 1000 or more",
-              order.turns[1].cycles_held));
+              order.turns[1].cycles_held
+              ));
   check_device_image();
 endtask

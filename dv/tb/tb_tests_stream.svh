@@ -159,7 +159,7 @@ endtask
 
 task test_write_wl_range();
   real utilization;
-  int cycles;
+  int  cycles;
   cycles = 2000;
 
   // A WR every cycle on each PC up to WL 12, so every wdata slot but the window's edges is used.
@@ -170,7 +170,9 @@ task test_write_wl_range();
     $display("REPORT write_rate_wl12%s: measured %0.3f%%", ecc ? "_ecc" : "", 100.0 * utilization);
     expect_true(utilization >= real'(cycles - 2) / real'(cycles), $sformatf(
                 "WL 12%s: wdata slots used %0.3f%%, a WR every cycle on each PC gives 100%%",
-                ecc ? " with ECC" : "", 100.0 * utilization));
+                ecc ? " with ECC" : "",
+                100.0 * utilization
+                ));
   end
 
   // a larger WL may be slower and stays correct
@@ -235,7 +237,7 @@ task test_read_rl_range();
   apply_reset(10);
   initialize();
   prefill_lines(base, 512);
-  span = (timing.rl + 3) / 2 + 2;
+  span   = (timing.rl + 3) / 2 + 2;
   window = 12 * span;
   foreach (read_issues[pc]) read_issues[pc].delete();
   record_reads = 1'b1;
@@ -250,9 +252,10 @@ task test_read_rl_range();
     end
     issued[pc] = read_issues[pc].size();
     expect_true(issued[pc] > 64, $sformatf("RL 255: only %0d reads on PC%0d", issued[pc], pc));
-    expect_true(closest >= span, $sformatf(
-                "RL 255: PC%0d issued 33 reads in %0d cycles, at most 32 in %0d allowed",
-                pc, closest, span));
+    expect_true(
+        closest >= span, $sformatf(
+        "RL 255: PC%0d issued 33 reads in %0d cycles, at most 32 in %0d allowed", pc, closest, span
+        ));
     $display("REPORT read_rate_rl255_pc%0d: %0d reads, 33 in no fewer than %0d cycles (limit %0d)",
              pc, issued[pc], closest, span);
   end
@@ -262,7 +265,9 @@ task test_read_rl_range();
   // the tags are the only limit, so the rate reaches it within one batch of the window
   expect_true(utilization >= (32.0 / real'(span)) * real'(window - span) / real'(window), $sformatf(
               "RL 255: data utilization %0.3f%% below the tag limit %0.3f%%",
-              100.0 * utilization, 100.0 * 32.0 / real'(span)));
+              100.0 * utilization,
+              100.0 * 32.0 / real'(span)
+              ));
 endtask
 
 // cycles until the next debt rise of a PC, as the checker counts it
@@ -300,9 +305,9 @@ task lone_read_latency(longint unsigned address, int budget, string what, output
   latency = int'(cycle - last_ar_cycle);
   $display("%s: AR handshake in cycle %0d, first RVALID %0d cycles later, budget %0d", what,
            last_ar_cycle, latency, budget);
-  expect_true(vif.r_valid === 1'b1 && latency <= budget, $sformatf(
-              "%s: first RVALID %0d cycles after the AR handshake, budget %0d", what, latency,
-              budget));
+  expect_true(
+      vif.r_valid === 1'b1 && latency <= budget, $sformatf(
+      "%s: first RVALID %0d cycles after the AR handshake, budget %0d", what, latency, budget));
   wait_idle(4000, what);
 endtask
 
@@ -381,13 +386,12 @@ task lone_requests_around_refresh(bit per_bank, bit ecc);
       begin
         wait_phase(pc, offsets[k], 2);
         if (ecc)
-          lone_write_latency(make_burst(1'b1, 3, write_address + 5, 0, 2, BURST_INCR),
-                             write_budget, 1'b1, $sformatf(
-                             "partial ECC write (%s), offset %0d", mode, offsets[k]));
+          lone_write_latency(make_burst(1'b1, 3, write_address + 5, 0, 2, BURST_INCR), write_budget,
+                             1'b1, $sformatf("partial ECC write (%s), offset %0d", mode, offsets[k]
+                             ));
         else
           lone_write_latency(make_burst(1'b1, 1, write_address, 0, 6, BURST_INCR), write_budget,
-                             1'b0, $sformatf(
-                             "full-line write (%s), offset %0d", mode, offsets[k]));
+                             1'b0, $sformatf("full-line write (%s), offset %0d", mode, offsets[k]));
         wait_phase(pc, offsets[k], 2);
         lone_read_latency(read_address, read_budget, $sformatf(
                           "lone read (%s), offset %0d", mode, offsets[k]), latency);
@@ -396,8 +400,12 @@ task lone_requests_around_refresh(bit per_bank, bit ecc);
       end
     join
     expect_true(worst_debt[pc] <= 0, $sformatf(
-                "%s, offset %0d: debt of PC%0d reached %0d, outside the bound's condition", mode,
-                offsets[k], pc, worst_debt[pc]));
+                "%s, offset %0d: debt of PC%0d reached %0d, outside the bound's condition",
+                mode,
+                offsets[k],
+                pc,
+                worst_debt[pc]
+                ));
   end
 
   // a REFSB holds only its bank, so also aim at the bank of a pull-in just seen on the bus
@@ -413,12 +421,13 @@ task lone_requests_around_refresh(bit per_bank, bit ecc);
       expect_true(rules.debt[pc] <= 0, $sformatf(
                   "%s, REFSB + %0d: debt of PC%0d is %0d", mode, offsets[k], pc, rules.debt[pc]));
       if (ecc)
-        lone_write_latency(make_burst(1'b1, 3, line_address(1'(pc), bank, 503, 3) + 9, 0, 2,
-                                      BURST_INCR), write_budget, 1'b1, $sformatf(
+        lone_write_latency(make_burst(
+                           1'b1, 3, line_address(1'(pc), bank, 503, 3) + 9, 0, 2, BURST_INCR),
+                           write_budget, 1'b1, $sformatf(
                            "partial ECC write to bank %0d, REFSB + %0d", bank, offsets[k]));
       else
-        lone_write_latency(make_burst(1'b1, 1, line_address(1'(pc), bank, 503, 3), 0, 6,
-                                      BURST_INCR), write_budget, 1'b0, $sformatf(
+        lone_write_latency(make_burst(1'b1, 1, line_address(1'(pc), bank, 503, 3), 0, 6, BURST_INCR
+                           ), write_budget, 1'b0, $sformatf(
                            "full-line write to bank %0d, REFSB + %0d", bank, offsets[k]));
       wait_refresh_bank(pc, bank);
       repeat (offsets[k]) @(posedge vif.clk);
@@ -437,7 +446,7 @@ endtask
 // wait for the next REFSB of a PC and give its bank
 task wait_refresh_bank(int pc, output int bank);
   int waited;
-  bank = -1;
+  bank   = -1;
   waited = 0;
   while (bank < 0 && waited < 4000) begin
     @(negedge vif.clk);
@@ -469,14 +478,14 @@ task lone_request(bit is_write, longint unsigned address, output longint handsha
     write_line(address, 7);
     while (w_queue.size() != 0) @(negedge vif.clk);
     handshake = longint'(cycle) - 1;
-    arrival = handshake + 1;
+    arrival   = handshake + 1;
   end else begin
     longint unsigned accepted;
     accepted = ar_count;
     read_line(address, 8);
     while (ar_count == accepted) @(negedge vif.clk);
     handshake = longint'(last_ar_cycle);
-    arrival = handshake + 2;
+    arrival   = handshake + 2;
   end
 endtask
 
@@ -531,7 +540,7 @@ task test_power_down_abort();
   wake = line_address(1'b0, 1, 40, 0);
   wake_read(wake, done);
   wait_power(PWR_POWER_DOWN, 4000, "power-down entry");
-  pde = first_row_event(ROW_PDE, done);
+  pde   = first_row_event(ROW_PDE, done);
   delay = int'(pde - done);
   $display("power-down: PDE %0d cycles after the last read completed", delay);
   offsets = '{-6, -4, -3, -2, -1, 0, 1, 2, 3, 4, 6};
@@ -555,15 +564,15 @@ task test_power_down_abort();
     pde = first_row_event(ROW_PDE, done);
     if (pde >= 0 && pde <= longint'(cycle)) begin
       expect_true(pde <= arrival, $sformatf(
-                  "%s: PDE carried in cycle %0d, after the arrival in cycle %0d", what, pde,
-                  arrival));
+                  "%s: PDE carried in cycle %0d, after the arrival in cycle %0d", what, pde, arrival
+                  ));
       pdx = first_row_event(ROW_PDX, pde);
       expect_true(pdx > pde, {what, ": no PDX after the PDE"});
       exited++;
     end else withdrawn++;
     $display("%s: handshake %0d cycles after the last read, arrival %0d, PDE %s", what,
-             handshake - done, arrival - done, (pde >= 0 && pde <= longint'(cycle)) ?
-             $sformatf("in cycle %0d", pde - done) : "withdrawn");
+             handshake - done, arrival - done, (pde >= 0 && pde <= longint'(cycle)) ? $sformatf
+             ("in cycle %0d", pde - done) : "withdrawn");
   end
   expect_true(withdrawn > 0 && exited > 0, $sformatf(
               "sweep missed the PDE: %0d requests before it, %0d after it", withdrawn, exited));
@@ -583,9 +592,11 @@ task test_power_down_abort();
   rise_cycles.delete();
   interval = interval_cycles();
   while (rise_cycles.size() == 0) @(posedge vif.clk);
-  rise = longint'(rise_cycles[$]);
+  rise  = longint'(rise_cycles[$]);
   delay = 0;
-  while (first_row_event(ROW_PDE, rise) < 0 && delay < 4000) begin
+  while (first_row_event(
+      ROW_PDE, rise
+  ) < 0 && delay < 4000) begin
     @(posedge vif.clk);
     delay++;
   end
@@ -600,7 +611,7 @@ task test_power_down_abort();
   foreach (offsets[k]) begin
     int count;
     string what;
-    what = $sformatf("debt rise at PDE %0d", -offsets[k]);
+    what  = $sformatf("debt rise at PDE %0d", -offsets[k]);
     count = rise_cycles.size();
     while (rise_cycles.size() == count) @(posedge vif.clk);
     rise = longint'(rise_cycles[$]);
@@ -616,15 +627,15 @@ task test_power_down_abort();
                   "%s: PDE carried %0d cycles after PC0's debt rose", what, pde - rise));
       pdx = first_row_event(ROW_PDX, pde);
       expect_true(pdx >= 0 && pdx <= (pde > rise ? pde : rise) + (timing.tcke + 1) / 2 + 3,
-                  $sformatf("%s: PDE in cycle %0d, debt rose in %0d, PDX in %0d", what, pde, rise,
-                            pdx));
+                  $sformatf(
+                  "%s: PDE in cycle %0d, debt rose in %0d, PDX in %0d", what, pde, rise, pdx));
       if (pde >= rise - 1) in_rise_cycle++;
       else exited++;
     end else withdrawn++;
-    expect_true(first_row_event(ROW_REF, rise, 0) >= 0 && first_row_event(ROW_REF, rise, 1) >= 0,
-                {what, ": no refresh after the rise"});
-    $display("%s: PDE %s", what, (pde >= 0 && pde < rise + 30) ? $sformatf(
-             "%0d cycles from the rise", pde - rise) : "withdrawn");
+    expect_true(first_row_event(ROW_REF, rise, 0) >= 0 && first_row_event(ROW_REF, rise, 1) >= 0, {
+                what, ": no refresh after the rise"});
+    $display("%s: PDE %s", what, (pde >= 0 && pde < rise + 30) ? $sformatf
+             ("%0d cycles from the rise", pde - rise) : "withdrawn");
   end
   expect_true(withdrawn > 0 && exited > 0, $sformatf(
               "sweep missed the rise: %0d PDEs before it, %0d withdrawn", exited, withdrawn));
@@ -669,9 +680,9 @@ task test_self_refresh_abort();
   wake = line_address(1'b1, 3, 41, 0);
   wake_read(wake, done);
   wait_power(PWR_SELF_REF, 4000, "self-refresh entry");
-  sre = first_row_event(ROW_SRE, done);
+  sre   = first_row_event(ROW_SRE, done);
   delay = int'(sre - done);
-  prea = first_row_event(ROW_PREA, done);
+  prea  = first_row_event(ROW_PREA, done);
   $display("self-refresh: PREA %0d and SRE %0d cycles after the last read completed", prea - done,
            delay);
   offsets = '{-12, -9, -7, -5, -4, -3, -2, -1, 0, 1, 2, 4};
@@ -699,8 +710,8 @@ task test_self_refresh_abort();
       exited++;
     end else withdrawn++;
     $display("%s: handshake %0d cycles after the last read, arrival %0d, SRE %s", what,
-             handshake - done, arrival - done, (sre >= 0 && sre <= longint'(cycle)) ? $sformatf(
-             "in cycle %0d", sre - done) : "withdrawn");
+             handshake - done, arrival - done, (sre >= 0 && sre <= longint'(cycle)) ? $sformatf
+             ("in cycle %0d", sre - done) : "withdrawn");
   end
   expect_true(withdrawn > 0 && exited > 0, $sformatf(
               "sweep missed the SRE: %0d requests before it, %0d after it", withdrawn, exited));
@@ -708,7 +719,7 @@ task test_self_refresh_abort();
   // urgent refreshes in the close: every positive debt is urgent, and SRX restarts the counters
   default_settings();
   refresh_postpone = 1;
-  refresh_pull_in = 0;
+  refresh_pull_in  = 0;
   apply_reset(10);
   initialize();
   row_events.delete();
@@ -723,7 +734,7 @@ task test_self_refresh_abort();
   close_delay = 0;
   in_close = 0;
   foreach (offsets[k]) begin
-    string what;
+    string  what;
     longint refresh[NUM_PC];
     what = $sformatf("close %0d cycles from the rise", offsets[k]);
 
@@ -748,15 +759,15 @@ task test_self_refresh_abort();
     wait_power(PWR_SELF_REF, 4000, {what, ": self-refresh entry"});
     repeat (4) @(posedge vif.clk);
     prea = first_row_event(ROW_PREA, write_start);
-    sre = first_row_event(ROW_SRE, write_start);
+    sre  = first_row_event(ROW_SRE, write_start);
     if (k == 0) begin
       close_delay = int'(prea - write_start);
       $display("self-refresh: PREA %0d cycles after the SR_REQ write began", close_delay);
       continue;
     end
     reg_read(REG_STATUS, status);
-    expect_true(status[5:4] == 2'd2, $sformatf(
-                "%s: STATUS.POWER %0d after SRE", what, status[5:4]));
+    expect_true(status[5:4] == 2'd2, $sformatf("%s: STATUS.POWER %0d after SRE", what, status[5:4]
+                ));
 
     // the counters are held from the SRE, so a rise after it is not seen
     if (sre <= rise + 1) begin
@@ -770,8 +781,12 @@ task test_self_refresh_abort();
       expect_true(refresh[pc] >= 0 && refresh[pc] < sre, $sformatf(
                   "%s: no REF of PC%0d between the rise and the SRE", what, pc));
       expect_true(2 * (refresh[pc] - rise) + 1 <= urgency_limit + 2, $sformatf(
-                  "%s: REF of PC%0d %0d slots after the rise, U is %0d", what, pc,
-                  2 * (refresh[pc] - rise) + 1, urgency_limit));
+                  "%s: REF of PC%0d %0d slots after the rise, U is %0d",
+                  what,
+                  pc,
+                  2 * (refresh[pc] - rise) + 1,
+                  urgency_limit
+                  ));
     end
     if (prea >= 0 && prea < rise && sre > rise) in_close++;
     $display("%s: PREA %0d, REF %s and %s, SRE %0d cycles from the rise", what, prea - rise,
@@ -853,12 +868,20 @@ task cattrip_in_init(int step, string what);
     if (vif.phy_req.dram_rst_n !== reset_level || vif.phy_req.cke !== cke_level) break;
   end
   expect_true(waited == 800, $sformatf(
-              "%s: dram_rst_n %0d and cke %0d after CATTRIP, now %0d and %0d", what, reset_level,
-              cke_level, vif.phy_req.dram_rst_n, vif.phy_req.cke));
+              "%s: dram_rst_n %0d and cke %0d after CATTRIP, now %0d and %0d",
+              what,
+              reset_level,
+              cke_level,
+              vif.phy_req.dram_rst_n,
+              vif.phy_req.cke
+              ));
   wait_idle(4000, {what, ": requests after CATTRIP"});
   expect_true(rules.commands_seen == commands, $sformatf(
-              "%s: %0d commands from cycle %0d, two cycles after CATTRIP rose", what,
-              rules.commands_seen - commands, cattrip_cycle + 2));
+              "%s: %0d commands from cycle %0d, two cycles after CATTRIP rose",
+              what,
+              rules.commands_seen - commands,
+              cattrip_cycle + 2
+              ));
   expect_true(rules.col_commands == columns, {what, ": column command after CATTRIP"});
   reg_read(REG_STATUS, status);
   expect_true(!status[STATUS_INIT_DONE] && status[STATUS_SHUTDOWN], $sformatf(

@@ -10,22 +10,22 @@ module thb_reset_tb;
   localparam int RESET_CYCLES = 8;
   localparam int CHECK_CYCLES = 32;
 
-  logic                      clk = 1'b0;
-  logic                      rst_n = 1'b0;
-  thb_apb_rsp_t              apb_rsp;
-  thb_phy_req_t              phy_req;
-  logic                      irq;
-  logic                      aw_ready;
-  logic                      w_ready;
-  logic [AXI_ID_WIDTH-1:0]   b_id;
-  logic [1:0]                b_resp;
-  logic                      b_valid;
-  logic                      ar_ready;
-  logic [AXI_ID_WIDTH-1:0]   r_id;
-  logic [AXI_DATA_WIDTH-1:0] r_data;
-  logic [1:0]                r_resp;
-  logic                      r_last;
-  logic                      r_valid;
+  logic                              clk = 1'b0;
+  logic                              rst_n = 1'b0;
+  thb_apb_rsp_t                      apb_rsp;
+  thb_phy_req_t                      phy_req;
+  logic                              irq;
+  logic                              aw_ready;
+  logic                              w_ready;
+  logic         [  AXI_ID_WIDTH-1:0] b_id;
+  logic         [               1:0] b_resp;
+  logic                              b_valid;
+  logic                              ar_ready;
+  logic         [  AXI_ID_WIDTH-1:0] r_id;
+  logic         [AXI_DATA_WIDTH-1:0] r_data;
+  logic         [               1:0] r_resp;
+  logic                              r_last;
+  logic                              r_valid;
 
   thb_syn_top u_netlist (
       .clk     (clk),
@@ -93,7 +93,8 @@ module thb_reset_tb;
       values[$sformatf("phy row[%0d].cmd", slot)] = 64'(phy_req.row[slot].cmd);
       values[$sformatf("phy col[%0d].cmd", slot)] = 64'(phy_req.col[slot].cmd);
       for (int pc = 0; pc < NUM_PC; pc++) begin
-        values[$sformatf("phy wdata[%0d][%0d].valid", pc, slot)] = 64'(phy_req.wdata[pc][slot].valid);
+        values[$sformatf("phy wdata[%0d][%0d].valid", pc, slot)] =
+            64'(phy_req.wdata[pc][slot].valid);
       end
     end
     foreach (values[name]) begin

@@ -118,7 +118,8 @@ module thb_ecc_tb;
   // bit 0..63 is data, 64..71 is the check byte of codeword k
   function automatic void flip(inout thb_atom_t atom, input int k, input int position);
     if (position < WORD_WIDTH) atom.data[WORD_WIDTH*k+position] = ~atom.data[WORD_WIDTH*k+position];
-    else atom.check[CHECK_WIDTH*k+position-WORD_WIDTH] = ~atom.check[CHECK_WIDTH*k+position-WORD_WIDTH];
+    else
+      atom.check[CHECK_WIDTH*k+position-WORD_WIDTH] = ~atom.check[CHECK_WIDTH*k+position-WORD_WIDTH];
   endfunction
 
   function automatic void fail(input string what);
@@ -127,8 +128,8 @@ module thb_ecc_tb;
   endfunction
 
   // encoder, combinational
-  task automatic encode(input int p, input logic [ATOM_WIDTH-1:0] data, input codeword_mask_t poison,
-                        output logic [ATOM_CHECK_WIDTH-1:0] check);
+  task automatic encode(input int p, input logic [ATOM_WIDTH-1:0] data,
+                        input codeword_mask_t poison, output logic [ATOM_CHECK_WIDTH-1:0] check);
     enc_data[p]   = data;
     enc_poison[p] = poison;
     #1;
@@ -137,8 +138,9 @@ module thb_ecc_tb;
   endtask
 
   // encode, then flip up to two bits of each codeword
-  task automatic make_job(input int p, input logic [ATOM_WIDTH-1:0] data, input codeword_mask_t poison,
-                          input int flip_count[CODEWORDS_PER_ATOM], input int flip_first[CODEWORDS_PER_ATOM],
+  task automatic make_job(input int p, input logic [ATOM_WIDTH-1:0] data,
+                          input codeword_mask_t poison, input int flip_count[CODEWORDS_PER_ATOM],
+                          input int flip_first[CODEWORDS_PER_ATOM],
                           input int flip_second[CODEWORDS_PER_ATOM], output job_t job);
     logic [ATOM_CHECK_WIDTH-1:0] check;
     encode(p, data, poison, check);
@@ -182,7 +184,8 @@ module thb_ecc_tb;
     for (int p = 0; p < NUM_PC; p++) begin
       checks++;
       if (dec_out_valid[p] !== pending[p].active) begin
-        fail($sformatf("pc%0d dec_out_valid %b, expected %b", p, dec_out_valid[p], pending[p].active));
+        fail($sformatf("pc%0d dec_out_valid %b, expected %b", p, dec_out_valid[p], pending[p].active
+             ));
       end else if (pending[p].active) begin
         if (dec_out[p].data !== pending[p].expect_data)
           fail($sformatf(
@@ -257,7 +260,8 @@ module thb_ecc_tb;
     end
   end
 
-  function automatic thb_err_addr_t error_address(input int p, input thb_dec_tag_t tag, input int k);
+  function automatic thb_err_addr_t error_address(input int p, input thb_dec_tag_t tag,
+                                                  input int k);
     thb_err_addr_t address;
     address.pc = p[0];
     address.bank = tag.bank;
@@ -290,7 +294,8 @@ module thb_ecc_tb;
   task automatic run_clean(input int count);
     int none[CODEWORDS_PER_ATOM] = '{0, 0, 0, 0};
     for (int n = 0; n < count; n++) begin
-      for (int p = 0; p < NUM_PC; p++) make_job(p, random_atom_data(), '0, none, none, none, next_job[p]);
+      for (int p = 0; p < NUM_PC; p++)
+      make_job(p, random_atom_data(), '0, none, none, none, next_job[p]);
       step();
     end
   endtask
@@ -307,7 +312,8 @@ module thb_ecc_tb;
       for (int i = 0; i < CODEWORD_WIDTH; i++) begin
         for (int p = 0; p < NUM_PC; p++) begin
           // codeword k gets position i + 18k so that lanes do not share a position
-          for (int k = 0; k < CODEWORDS_PER_ATOM; k++) position[k] = (i + 18 * k + p * 5) % CODEWORD_WIDTH;
+          for (int k = 0; k < CODEWORDS_PER_ATOM; k++)
+          position[k] = (i + 18 * k + p * 5) % CODEWORD_WIDTH;
           make_job(p, data[p], '0, count, position, position, next_job[p]);
         end
         step();
@@ -547,7 +553,8 @@ module thb_ecc_tb;
       @(negedge clk);
       for (int kind = 0; kind < 3; kind++) report[kind] = '0;
       report[$urandom_range(2)] = NUM_PC'($urandom_range(1, 2 ** NUM_PC - 1));
-      if ($urandom_range(3) == 0) report[$urandom_range(2)] |= NUM_PC'($urandom_range(1, 2 ** NUM_PC - 1));
+      if ($urandom_range(3) == 0)
+        report[$urandom_range(2)] |= NUM_PC'($urandom_range(1, 2 ** NUM_PC - 1));
       par_ca = report[0];
       par_wd = report[1];
       par_rd = report[2];
@@ -583,18 +590,24 @@ module thb_ecc_tb;
       if (log.par_first_stamp !== STAMP_WIDTH'(first_cycle) &&
           log.par_first_stamp !== STAMP_WIDTH'(first_cycle + 1))
         fail($sformatf(
-             "parity stamp %0d, expected %0d or %0d", log.par_first_stamp, first_cycle, first_cycle + 1));
+             "parity stamp %0d, expected %0d or %0d",
+             log.par_first_stamp,
+             first_cycle,
+             first_cycle + 1
+             ));
     end
 
     repeat (4) @(negedge clk);
     if (log.rmw_ue_count !== LOG_COUNT_WIDTH'(saturated(rmw_sent)))
       fail($sformatf("rmw_ue_count %0d, expected %0d", log.rmw_ue_count, rmw_sent));
     if (rmw_pulses - rmw_base != rmw_cycles)
-      fail($sformatf("%0d rmw_ue interrupt pulses, expected %0d", rmw_pulses - rmw_base, rmw_cycles));
+      fail($sformatf("%0d rmw_ue interrupt pulses, expected %0d", rmw_pulses - rmw_base, rmw_cycles
+           ));
     if (log.phy_err_count !== LOG_COUNT_WIDTH'(saturated(phy_sent)))
       fail($sformatf("phy_err_count %0d, expected %0d", log.phy_err_count, phy_sent));
     if (phy_pulses - phy_base != phy_cycles)
-      fail($sformatf("%0d phy_err interrupt pulses, expected %0d", phy_pulses - phy_base, phy_cycles));
+      fail($sformatf("%0d phy_err interrupt pulses, expected %0d", phy_pulses - phy_base, phy_cycles
+           ));
     for (int kind = 0; kind < 3; kind++) begin
       logic [LOG_COUNT_WIDTH-1:0] seen;
       seen = kind == 0 ? log.par_ca_count : kind == 1 ? log.par_wd_count : log.par_rd_count;

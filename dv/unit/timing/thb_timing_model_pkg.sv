@@ -171,7 +171,8 @@ package thb_timing_model_pkg;
       case (cmd)
         ROW_ACT: begin
           if (is_open[p][b] || !pc_ok(p, t)) return 1'b0;
-          if (t < act_at[p][b] + trc || t < pre_at[p][b] + trp || t < refsb_at[p][b] + trfcsb) return 1'b0;
+          if (t < act_at[p][b] + trc || t < pre_at[p][b] + trp || t < refsb_at[p][b] + trfcsb)
+            return 1'b0;
           if (t < act_window[p][WINDOW-1] + tfaw) return 1'b0;
           for (int o = 0; o < NUM_BANKS; o++) begin
             if (o != b && (t < act_at[p][o] + trrd || t < refsb_at[p][o] + trrefd)) return 1'b0;
@@ -213,11 +214,13 @@ package thb_timing_model_pkg;
       if (!channel_ok(t) || power != PWR_ACTIVE) return 1'b0;
       if (cmd == COL_MRS) begin
         for (int q = 0; q < NUM_PC; q++) begin
-          for (int o = 0; o < NUM_BANKS; o++) if (is_open[q][o] || t < pre_at[q][o] + trp) return 1'b0;
+          for (int o = 0; o < NUM_BANKS; o++)
+          if (is_open[q][o] || t < pre_at[q][o] + trp) return 1'b0;
         end
         return 1'b1;
       end
-      if (!pc_ok(p, t) || !is_open[p][b] || t < act_at[p][b] + trcd || t < col_at[p] + tccd) return 1'b0;
+      if (!pc_ok(p, t) || !is_open[p][b] || t < act_at[p][b] + trcd || t < col_at[p] + tccd)
+        return 1'b0;
       case (cmd)
         COL_RD, COL_RDA: return t >= wr_pc_at[p] + wl + 2 + twtr;
         COL_WR, COL_WRA: return t >= rd_pc_at[p] + trtw;

@@ -106,7 +106,8 @@ module thb_timing_tb #(
   // mismatches grouped by kind of command and direction, for the summary
   int signature_count[string];
 
-  function automatic void fail(input err_class_e kind, input string what, input string signature = "");
+  function automatic void fail(input err_class_e kind, input string what,
+                               input string signature = "");
     errors[kind]++;
     if (signature != "") begin
       if (!signature_count.exists(signature)) begin
@@ -220,7 +221,8 @@ module thb_timing_tb #(
                "bank_open");
         else if (model.is_open[p][b] && bank_row[p][b] !== ROW_WIDTH'(model.open_row[p][b]))
           fail(ERR_STATE, $sformatf(
-               "bank_row[%0d][%0d] %h, expected %h", p, b, bank_row[p][b], model.open_row[p][b]), "bank_row");
+               "bank_row[%0d][%0d] %h, expected %h", p, b, bank_row[p][b], model.open_row[p][b]),
+               "bank_row");
         if (act_soon[p][b] !== model.act_soon(p, b, cycle))
           fail(ERR_SOON, $sformatf(
                "act_soon[%0d][%0d] %b, expected %b (bank ready at slot %0d, now %0d: %s)",
@@ -264,8 +266,8 @@ module thb_timing_tb #(
         legal_checks++;
         if (dut_ok(i, s) !== model_ok[i][s])
           fail(ERR_LEGAL, $sformatf(
-               "%s slot %0d: ok %b, expected %b", cand_text(i), s, dut_ok(i, s), model_ok[i][s]), $sformatf(
-               "legal %s %s", kind_name(i), direction(dut_ok(i, s))));
+               "%s slot %0d: ok %b, expected %b", cand_text(i), s, dut_ok(i, s), model_ok[i][s]),
+               $sformatf("legal %s %s", kind_name(i), direction(dut_ok(i, s))));
         both_ok[i][s] = model_ok[i][s] && dut_ok(i, s) === 1'b1;
         seen_ok[i][s] = dut_ok(i, s);
       end
@@ -371,7 +373,8 @@ module thb_timing_tb #(
 
   function automatic bit row_fits(input int i, input int s);
     if (!both_ok[i][s] || i == pick_row[0]) return 1'b0;
-    if (s == 1 && (cross_forbids(pick_row[0], i) || cross_forbids(col_index(pick_col[0]), i))) return 1'b0;
+    if (s == 1 && (cross_forbids(pick_row[0], i) || cross_forbids(col_index(pick_col[0]), i)))
+      return 1'b0;
     return 1'b1;
   endfunction
 
@@ -379,7 +382,8 @@ module thb_timing_tb #(
     int i = NUM_ROW_CAND + c;
     if (!both_ok[i][s] || c == pick_col[0]) return 1'b0;
     if (same_forbids(pick_row[s], c)) return 1'b0;
-    if (s == 1 && (cross_forbids(pick_row[0], i) || cross_forbids(col_index(pick_col[0]), i))) return 1'b0;
+    if (s == 1 && (cross_forbids(pick_row[0], i) || cross_forbids(col_index(pick_col[0]), i)))
+      return 1'b0;
     return 1'b1;
   endfunction
 
@@ -438,9 +442,20 @@ module thb_timing_tb #(
       if (pick_row[s] >= 0 && !legal_in(scratch, pick_row[s], t0 + longint'(s)))
         $fatal(1, "testbench packed %s illegally in slot %0d", cand_text(pick_row[s]), s);
       if (pick_col[s] >= 0 && !legal_in(scratch, col_index(pick_col[s]), t0 + longint'(s)))
-        $fatal(1, "testbench packed %s illegally in slot %0d", cand_text(col_index(pick_col[s])), s);
+        $fatal(
+            1, "testbench packed %s illegally in slot %0d", cand_text(col_index(pick_col[s])), s
+        );
       if (pick_row[s] >= 0 && pick_col[s] >= 0 && !share_ok(pick_row[s], pick_col[s]))
-        $fatal(1, "testbench packed %s with %s", cand_text(pick_row[s]), cand_text(col_index(pick_col[s])));
+        $fatal(
+            1,
+            "testbench packed %s with %s",
+            cand_text(
+                pick_row[s]
+            ),
+            cand_text(
+                col_index(pick_col[s])
+            )
+        );
       if (pick_row[s] >= 0) apply_to(scratch, pick_row[s], t0 + longint'(s));
       if (pick_col[s] >= 0) apply_to(scratch, col_index(pick_col[s]), t0 + longint'(s));
     end
@@ -470,9 +485,12 @@ module thb_timing_tb #(
     end
     if (trace) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (pick_row[s] >= 0) $display("%0t cycle %0d slot %0d: %s", $time, cycle, s, cand_text(pick_row[s]));
+        if (pick_row[s] >= 0)
+          $display("%0t cycle %0d slot %0d: %s", $time, cycle, s, cand_text(pick_row[s]));
         if (pick_col[s] >= 0)
-          $display("%0t cycle %0d slot %0d: %s", $time, cycle, s, cand_text(NUM_ROW_CAND + pick_col[s]));
+          $display(
+              "%0t cycle %0d slot %0d: %s", $time, cycle, s, cand_text(NUM_ROW_CAND + pick_col[s])
+          );
       end
     end
     cycle++;
@@ -492,7 +510,8 @@ module thb_timing_tb #(
     return cand;
   endfunction
 
-  function automatic thb_row_cand_t row_of(input thb_row_cmd_e cmd, input int p, input int b, input int row);
+  function automatic thb_row_cand_t row_of(input thb_row_cmd_e cmd, input int p, input int b,
+                                           input int row);
     thb_row_cand_t cand = idle_row();
     cand.valid = 1'b1;
     cand.cmd = cmd;
@@ -538,8 +557,10 @@ module thb_timing_tb #(
     int draw = $urandom_range(99);
     // fields that a command does not use carry random values
     int any_bank = $urandom_range(2 ** MAX_BANK_WIDTH - 1);
-    if (model.power == PWR_POWER_DOWN) return draw < 60 ? row_of(ROW_PDX, p, any_bank, 0) : idle_row();
-    if (model.power == PWR_SELF_REF) return draw < 60 ? row_of(ROW_SRX, p, any_bank, 0) : idle_row();
+    if (model.power == PWR_POWER_DOWN)
+      return draw < 60 ? row_of(ROW_PDX, p, any_bank, 0) : idle_row();
+    if (model.power == PWR_SELF_REF)
+      return draw < 60 ? row_of(ROW_SRX, p, any_bank, 0) : idle_row();
     if ($urandom_range(99) < (quiet ? 50 : 70)) return idle_row();
     if (draw < 15) return row_of(ROW_PRE, p, pick_bank(p, 1'b1), 0);
     if (draw < 35) return row_of(ROW_PREA, p, any_bank, 0);
@@ -606,9 +627,11 @@ module thb_timing_tb #(
       row_cand[RC_MAINT] = random_maint();
     if (issued[RC_INIT] || !row_still_valid(row_cand[RC_INIT]) || $urandom_range(99) < 30)
       row_cand[RC_INIT] = random_init_row();
-    if (issued[NUM_ROW_CAND+CC_INIT] || $urandom_range(99) < 30) col_cand[CC_INIT] = random_init_col();
+    if (issued[NUM_ROW_CAND+CC_INIT] || $urandom_range(99) < 30)
+      col_cand[CC_INIT] = random_init_col();
     for (int i = 0; i < NUM_ROW_CAND; i++)
-      if (row_cand[i].valid && row_cand[i].cmd != ROW_ACT) row_cand[i].row = MAX_ROW_WIDTH'($urandom());
+      if (row_cand[i].valid && row_cand[i].cmd != ROW_ACT)
+        row_cand[i].row = MAX_ROW_WIDTH'($urandom());
   endtask
 
   task automatic clear_candidates();
@@ -900,7 +923,8 @@ module thb_timing_tb #(
           waited++;
         end while (!issued[i] && waited < MAX_WAIT);
         if (!issued[i])
-          fail(ERR_DIRECTED, $sformatf("%s: %s never went in slot %0d", name, cand_text(i), entry.slot));
+          fail(ERR_DIRECTED, $sformatf(
+               "%s: %s never went in slot %0d", name, cand_text(i), entry.slot));
         issue_slot.push_back(2 * (cycle - 1) + longint'(entry.slot));
         withdraw(i);
       end
@@ -1316,7 +1340,8 @@ module thb_timing_tb #(
           );
       end
     end
-    $display("command pairs across slots: %0d seen forbidden, %0d seen allowed", forbidden, allowed);
+    $display("command pairs across slots: %0d seen forbidden, %0d seen allowed", forbidden,
+             allowed);
     forbidden = 0;
     allowed   = 0;
     for (int r = 0; r < ROW_CMDS; r++) begin
@@ -1341,11 +1366,12 @@ module thb_timing_tb #(
   endtask
 
   task automatic report();
-    $display("legality checks %0d, pair checks %0d, state checks %0d, directed checks %0d", legal_checks,
-             pair_checks, state_checks, directed_checks);
+    $display("legality checks %0d, pair checks %0d, state checks %0d, directed checks %0d",
+             legal_checks, pair_checks, state_checks, directed_checks);
     for (int c = 1; c < ROW_CMDS; c++) begin
       thb_row_cmd_e cmd = thb_row_cmd_e'(c);
-      $display("issued %s %0d, first legal in slot 1: %0d", cmd.name(), row_issued_count[c], odd_first[c]);
+      $display("issued %s %0d, first legal in slot 1: %0d", cmd.name(), row_issued_count[c],
+               odd_first[c]);
       if (row_issued_count[c] == 0) fail(ERR_DIRECTED, $sformatf("%s never issued", cmd.name()));
     end
     for (int c = 1; c < COL_CMDS; c++) begin
@@ -1354,9 +1380,10 @@ module thb_timing_tb #(
                odd_first[ROW_CMDS+c]);
       if (col_issued_count[c] == 0) fail(ERR_DIRECTED, $sformatf("%s never issued", cmd.name()));
     end
-    $display("errors: legal %0d, pair_cross %0d, pair_same %0d, bank state %0d, act_soon %0d, directed %0d",
-             errors[ERR_LEGAL], errors[ERR_CROSS], errors[ERR_SAME], errors[ERR_STATE], errors[ERR_SOON],
-             errors[ERR_DIRECTED]);
+    $display(
+        "errors: legal %0d, pair_cross %0d, pair_same %0d, bank state %0d, act_soon %0d, directed %0d",
+        errors[ERR_LEGAL], errors[ERR_CROSS], errors[ERR_SAME], errors[ERR_STATE],
+        errors[ERR_SOON], errors[ERR_DIRECTED]);
     report_pairs();
     foreach (signature_count[key]) $display("mismatch %6d  %s", signature_count[key], key);
     if (total_errors() == 0) $display("TEST PASSED");
