@@ -74,6 +74,10 @@ module thb_fe_burst_queue #(
   head_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     head_valid && !done |=> head_valid && $stable(head));
+
+  queue_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !head_valid |-> queue_empty);
   // verilog_format: on
   // verilator lint_on SYNCASYNCNET
 

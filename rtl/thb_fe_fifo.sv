@@ -65,6 +65,13 @@ module thb_fe_fifo #(
   no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
     pop |-> !empty);
+
+  // the count check is constant where the depth is one below a power of two
+  // verilator lint_off CMPCONST
+  pointers_match_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(count) <= DEPTH && 32'(rd_ptr) < DEPTH && 32'(wr_ptr) == (32'(rd_ptr) + 32'(count)) % DEPTH);
+  // verilator lint_on CMPCONST
   // verilog_format: on
   // verilator lint_on SYNCASYNCNET
 

@@ -204,6 +204,10 @@ module thb_fe_rd
   assert property (@(posedge clk) disable iff (!rst_n)
     ar_valid && !ar_ready
       |=> ar_valid && $stable({ar_id, ar_addr, ar_len, ar_size, ar_burst}));
+
+  beat_within_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid ? beat <= head.len : beat == '0);
   // verilog_format: on
   // verilator lint_on SYNCASYNCNET
 

@@ -662,6 +662,90 @@ module thb_fe_rob
     end
   end
 
+  // chain and forward checks
+  logic [ROB_DEPTH-1:0] older_of_id;
+  logic [ROB_DEPTH-1:0] younger_of_id;
+  logic [ROB_DEPTH-1:0] chain_ok;
+  logic [ROB_DEPTH-1:0] slot_source_ok;
+  logic [FWD_DEPTH-1:0] entry_ok;
+  logic [FwdCountWidth-1:0] fwd_free;
+  logic [ROB_DEPTH-1:0] spare_state;
+  logic order_ok;
+  logic [ROB_DEPTH-1:0][ROB_IDX_WIDTH:0] older_count;
+
+  always_comb begin
+    for (int j = 0; j < ROB_DEPTH; j++) begin
+      older_of_id[j]   = 1'b0;
+      younger_of_id[j] = 1'b0;
+      for (int i = 0; i < ROB_DEPTH; i++) begin
+        if (i != j && live_slots[i] && id[i] == id[j]) begin
+          older_of_id[j]   = older_of_id[j] || slot_older(order, i, j);
+          younger_of_id[j] = younger_of_id[j] || slot_older(order, j, i);
+        end
+      end
+    end
+    // the order of the live slots is total exactly when no two of them have as many older ones
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      spare_state[i] = !(state[i] inside {SLOT_FREE, SLOT_WAIT, SLOT_READY});
+      older_count[i] = '0;
+      for (int j = 0; j < ROB_DEPTH; j++) begin
+        if (j != i && live_slots[j] && slot_older(order, j, i)) begin
+          older_count[i] = older_count[i] + 1'b1;
+        end
+      end
+    end
+    order_ok = 1'b1;
+    for (int i = 0; i < ROB_DEPTH; i++) begin
+      for (int j = i + 1; j < ROB_DEPTH; j++) begin
+        if (live_slots[i] && live_slots[j]) begin
+          order_ok = order_ok && older_count[i] != older_count[j];
+        end
+      end
+    end
+    for (int j = 0; j < ROB_DEPTH; j++) begin
+      chain_ok[j] = 1'b1;
+      if (live_slots[j] && !tail[j]) begin
+        chain_ok[j] = live_slots[next[j]] && id[next[j]] == id[j] && next[j] != ROB_IDX_WIDTH'(j)
+            && slot_older(order, j, int'(next[j]));
+        for (int i = 0; i < ROB_DEPTH; i++) begin
+          if (i != j && ROB_IDX_WIDTH'(i) != next[j] && live_slots[i] && id[i] == id[j]) begin
+            chain_ok[j] = chain_ok[j] &&
+                !(slot_older(order, j, i) && slot_older(order, i, int'(next[j])));
+          end
+        end
+      end
+    end
+    for (int s = 0; s < ROB_DEPTH; s++) begin
+      slot_source_ok[s] = 1'b1;
+      if (src[s] == SRC_FWD && state[s] == SLOT_WAIT) begin
+        slot_source_ok[s] = (fwd_state[src_entry[s]] == FWD_COPY
+            || fwd_state[src_entry[s]] == FWD_FLIGHT) && fwd_rob[src_entry[s]] == ROB_IDX_WIDTH'(s);
+      end
+      if (src[s] == SRC_FWD && state[s] == SLOT_READY) begin
+        slot_source_ok[s] = fwd_state[src_entry[s]] == FWD_FULL
+            && fwd_rob[src_entry[s]] == ROB_IDX_WIDTH'(s);
+      end
+    end
+    fwd_free = '0;
+    for (int e = 0; e < FWD_DEPTH; e++) begin
+      fwd_free = fwd_free + FwdCountWidth'(fwd_state[e] == FWD_FREE);
+      case (fwd_state[e])
+        FWD_COPY, FWD_FLIGHT: begin
+          entry_ok[e] = state[fwd_rob[e]] == SLOT_WAIT && src[fwd_rob[e]] == SRC_FWD
+              && src_entry[fwd_rob[e]] == FwdIdxWidth'(e);
+        end
+        FWD_FULL: begin
+          entry_ok[e] = (state[fwd_rob[e]] == SLOT_READY && src[fwd_rob[e]] == SRC_FWD
+              && src_entry[fwd_rob[e]] == FwdIdxWidth'(e)) || (inflight_valid
+              && inflight_src == SRC_FWD && inflight_entry == FwdIdxWidth'(e));
+        end
+        default: entry_ok[e] = 1'b1;
+      endcase
+      entry_ok[e] = entry_ok[e] && ((fwd_state[e] == FWD_FLIGHT)
+          == (copy_data_valid && flight_entry == FwdIdxWidth'(e)));
+    end
+  end
+
   // The assertions sample rst_n on the clock, while the flops use it asynchronously.
   // verilator lint_off SYNCASYNCNET
   // verilog_format: off
@@ -751,6 +835,41 @@ module thb_fe_rob
         rd_line[p].valid && fwd[q].valid |-> rd_line[p].rob != fwd[q].rob);
     end
   end
+  known_slot_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    spare_state == '0);
+
+  order_transitive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    order_ok);
+
+  hold_while_older_of_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (hold & live_slots) == (older_of_id & live_slots));
+
+  tail_is_youngest_of_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (tail & live_slots) == (~younger_of_id & live_slots));
+
+  next_is_following_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chain_ok == '1);
+
+  forward_slot_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_source_ok == '1);
+
+  forward_entry_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    entry_ok == '1);
+
+  forward_ready_within_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    FwdCountWidth'($countones(fwd_ready_q)) <= fwd_free);
+
+  r_queue_within_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    CreditWidth'(out_count) + CreditWidth'(inflight_valid) <= CreditWidth'(OutDepth));
   // verilog_format: on
   // verilator lint_on SYNCASYNCNET
 

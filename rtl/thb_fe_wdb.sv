@@ -165,6 +165,14 @@ module thb_fe_wdb
   count_matches_used :
   assert property (@(posedge clk) disable iff (!rst_n)
     count == WDB_COUNT_WIDTH'($countones(used)));
+
+  held_slot_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (held_for_copy & ~used) == '0);
+
+  late_release_of_used_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_q |-> used[release_q_slot] && !held_for_copy[release_q_slot]);
   // verilog_format: on
   // verilator lint_on SYNCASYNCNET
 

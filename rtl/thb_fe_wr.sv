@@ -329,6 +329,10 @@ module thb_fe_wr
   b_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     b_valid && !b_ready |=> b_valid && $stable(b_head));
+
+  beat_within_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid ? beat <= head.len : beat == '0);
   // verilog_format: on
   // verilator lint_on SYNCASYNCNET
 
