@@ -3,11 +3,15 @@
 # FE_WRITES cap the bursts of each direction in a run. The back end takes line requests and
 # returns lines freely, except in bound (below).
 #
-# bmc checks that every burst is answered at most once, to its own ID and in its own order, with
-# 4-entry buffers and up to eight reads and three writes. Its depth of 12 cycles holds two two-beat
-# reads that fill the ROB and four bursts behind them that fill the AR queue (the address register
-# is live from cycle 3, and the cover trace has both full at step 9), and a read of the line and ID
-# of a write after its B. The cover task reaches each of these by step 11.
+# prove is a k-induction at k = 1 with 8-entry buffers and up to eight reads and three writes. Its
+# assertions are that every burst is answered at most once, to its own ID and in its own order,
+# and the invariants that tie the table of open bursts to the AR and AW queues, the ROB, the
+# forward buffer, the R and B queues and the WDB (INVARIANTS). Its step takes about 7 minutes of
+# one core, and twice that under load, hence the longer time limit.
+#
+# bmc is the bounded form of the same checks with 4-entry buffers, depth 12. It is not a default
+# task, because prove holds for every depth. The cover task reaches the checked cases at 4-entry
+# buffers by step 11.
 #
 # bound checks the response time of the interface specification with 8-entry buffers and one burst
 # of each direction in a run. The back end takes a request at the latest in the cycle after it is
@@ -21,11 +25,11 @@
 # the two AR handshakes are in cycles 3 and 4 (24 cycles). It is not a default task, to save CI
 # time.
 [tasks]
-bmc default
+prove default
+bmc
 bound default fair
 bound_order fair
 cover default
-prove
 
 [options]
 bmc: mode bmc
@@ -37,8 +41,9 @@ bound_order: depth 30
 cover: mode cover
 cover: depth 14
 prove: mode prove
-prove: depth 8
-timeout 600
+prove: depth 1
+prove: timeout 1500
+~prove: timeout 600
 
 [engines]
 bmc: abc bmc3
@@ -52,8 +57,10 @@ bmc: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=4 
 cover: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=4 -D FE_READS=8 -D FE_WRITES=3 --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
 bound: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=8 -D FE_READS=1 -D FE_WRITES=1 --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
 bound_order: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=8 -D FE_READS=2 -D FE_WRITES=1 -D FE_SINGLE_BEAT_READS --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
-prove: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=4 -D FE_READS=8 -D FE_WRITES=3 --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
-~fair: read_verilog -formal thb_axi_fe_check.v
+prove: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=8 -D FE_READS=8 -D FE_WRITES=3 --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
+prove: read_verilog -formal -DINVARIANTS thb_axi_fe_check.v
+bmc: read_verilog -formal thb_axi_fe_check.v
+cover: read_verilog -formal thb_axi_fe_check.v
 fair: read_verilog -formal -DFAIR thb_axi_fe_check.v
 prep -top thb_axi_fe_check
 flatten

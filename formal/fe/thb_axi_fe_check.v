@@ -5,6 +5,7 @@ module thb_axi_fe_check (
   wire [15:0] assumes;
   wire [ 8:0] asserts;
   wire [ 7:0] covers;
+  wire [15:0] invariants;
 
 `ifdef FAIR
   localparam FAIR_RUN = 1'b1;
@@ -14,11 +15,12 @@ module thb_axi_fe_check (
 
   // harness inputs left open are driven freely every cycle
   thb_axi_fe_formal u_harness (
-      .clk    (clk),
-      .fair   (FAIR_RUN),
-      .assumes(assumes),
-      .asserts(asserts),
-      .covers (covers)
+      .clk       (clk),
+      .fair      (FAIR_RUN),
+      .assumes   (assumes),
+      .asserts   (asserts),
+      .covers    (covers),
+      .invariants(invariants)
   );
 
   always @(*) assume (&assumes);
@@ -31,6 +33,11 @@ module thb_axi_fe_check (
     for (i = 0; i < 8; i = i + 1) begin : g_cover
       always @(*) cover (covers[i]);
     end
+`ifdef INVARIANTS
+    for (i = 0; i < 16; i = i + 1) begin : g_invariant
+      always @(*) assert (invariants[i]);
+    end
+`endif
   endgenerate
 
 endmodule

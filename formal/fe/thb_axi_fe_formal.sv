@@ -29,7 +29,8 @@ module thb_axi_fe_formal
     input  logic                                                fair,
     output logic         [             15:0]                    assumes,
     output logic         [              8:0]                    asserts,
-    output logic         [              7:0]                    covers
+    output logic         [              7:0]                    covers,
+    output logic         [             15:0]                    invariants
 );
 
 `ifdef FE_SINGLE_BEAT_READS
@@ -433,6 +434,366 @@ module thb_axi_fe_formal
     end
   end
 
+  // Induction invariants. A read beat carries a tag of its burst in AR order and its beat number,
+  // from the split to the R handshake, and each place that holds beats is tied to the table.
+  localparam int unsigned TAG_WIDTH = READ_WIDTH + 1;
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned PLACES = ROB_DEPTH + 1 + OUT_DEPTH;
+  localparam int unsigned AR_FIFO_DEPTH = AR_QUEUE_DEPTH - 1;
+  localparam int unsigned AW_FIFO_DEPTH = AW_QUEUE_DEPTH - 1;
+
+  logic [READ_WIDTH-1:0]                split_count;
+  logic [ ROB_DEPTH-1:0][TAG_WIDTH-1:0] rob_tag;
+  logic [ TAG_WIDTH-1:0]                inflight_tag;
+  logic [ OUT_DEPTH-1:0][TAG_WIDTH-1:0] out_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_count  <= '0;
+      rob_tag      <= '0;
+      inflight_tag <= '0;
+      out_tag      <= '0;
+    end else begin
+      if (u_fe.u_rd.pop) split_count <= split_count + 1'b1;
+      if (u_fe.u_rd.rob_alloc) rob_tag[u_fe.u_rd.rob_slot] <= {split_count, u_fe.u_rd.beat[0]};
+      if (u_fe.u_rob.send_ram) inflight_tag <= rob_tag[u_fe.u_rob.pick_q];
+      if (u_fe.u_rob.out_push) begin
+        out_tag[u_fe.u_rob.u_out.wr_ptr] <= u_fe.u_rob.inflight_valid ? inflight_tag
+            : rob_tag[u_fe.u_rob.bypass_slot];
+      end
+    end
+  end
+
+  // places of read beats: ROB slots, the RAM read stage and the R queue
+  logic [PLACES-1:0]                place_valid;
+  logic [PLACES-1:0][TAG_WIDTH-1:0] place_tag;
+  logic [PLACES-1:0][ ID_WIDTH-1:0] place_id;
+  logic [PLACES-1:0]                place_last;
+  logic [PLACES-1:0][          4:0] place_rank;
+
+  always_comb begin
+    for (int s = 0; s < ROB_DEPTH; s++) begin
+      place_valid[s] = u_fe.u_rob.state[s] != 2'd0;
+      place_tag[s]   = rob_tag[s];
+      place_id[s]    = u_fe.u_rob.id[s];
+      place_last[s]  = u_fe.u_rob.last[s];
+      place_rank[s]  = 5'd4;
+    end
+    place_valid[ROB_DEPTH] = u_fe.u_rob.inflight_valid;
+    place_tag[ROB_DEPTH]   = inflight_tag;
+    place_id[ROB_DEPTH]    = u_fe.u_rob.inflight_id;
+    place_last[ROB_DEPTH]  = u_fe.u_rob.inflight_last;
+    place_rank[ROB_DEPTH]  = 5'd3;
+    for (int i = 0; i < OUT_DEPTH; i++) begin
+      int unsigned e;
+      e = (int'(u_fe.u_rob.u_out.rd_ptr) + i) % OUT_DEPTH;
+      place_valid[ROB_DEPTH+1+i] = 2'(i) < u_fe.u_rob.out_count;
+      place_tag[ROB_DEPTH+1+i]   = out_tag[e];
+      place_id[ROB_DEPTH+1+i]    = u_fe.u_rob.u_out.slots[e].id;
+      place_last[ROB_DEPTH+1+i]  = u_fe.u_rob.u_out.slots[e].last;
+      place_rank[ROB_DEPTH+1+i]  = 5'(i);
+    end
+  end
+
+  // write bursts answered, in AW order
+  logic [WRITE_WIDTH-1:0] b_done;
+
+  always_comb begin
+    b_done = '0;
+    for (int k = 0; k < MAX_WRITES; k++) begin
+      b_done = b_done + WRITE_WIDTH'(aw_b[k]);
+    end
+  end
+
+  always_comb begin
+    logic [READ_WIDTH-1:0] k;
+    logic                  b;
+    logic                  split;
+    logic                  found;
+    logic                  ok;
+    logic [ ROB_DEPTH-1:0] slot_hold;
+    logic [ ROB_DEPTH-1:0] slot_tail;
+
+    invariants = '1;
+    if (rst_n) begin
+      // table shape
+      ok = ar_count <= READ_WIDTH'(MAX_READS) && split_count <= ar_count && w_burst <= aw_count
+          && b_done <= w_burst;
+      for (int j = 0; j < MAX_READS; j++) begin
+        if (READ_WIDTH'(j) >= ar_count) ok = ok && ar_beats[j] == '0;
+        ok = ok && ar_beats[j] <= {1'b0, ar_len[j]} + 2'd1;
+      end
+      for (int j = 0; j < MAX_WRITES; j++) begin
+        ok = ok && aw_b[j] == (WRITE_WIDTH'(j) < b_done);
+      end
+      ok = ok && (u_fe.live || (ar_count == '0 && aw_count == '0)) && (u_fe.live_early || !u_fe.live);
+      invariants[0] = ok;
+
+      // AR queue: the head register holds burst split_count at beat beat, the FIFO the ones after it
+      ok = u_fe.u_rd.u_queue.head_valid || u_fe.u_rd.u_queue.queue_empty;
+      ok = ok && u_fe.u_rd.u_queue.u_queue.count <= 3'(AR_FIFO_DEPTH)
+          && u_fe.u_rd.u_queue.u_queue.rd_ptr < 3'(AR_FIFO_DEPTH)
+          && u_fe.u_rd.u_queue.u_queue.wr_ptr == 3'((u_fe.u_rd.u_queue.u_queue.rd_ptr
+          + u_fe.u_rd.u_queue.u_queue.count) % AR_FIFO_DEPTH);
+      ok = ok && 5'(ar_count) - 5'(split_count) == 5'(u_fe.u_rd.u_queue.head_valid)
+          + 5'(u_fe.u_rd.u_queue.u_queue.count);
+      if (u_fe.u_rd.u_queue.head_valid) begin
+        ok = ok && u_fe.u_rd.head.id == ar_id[split_count]
+            && u_fe.u_rd.head.len == 8'(ar_len[split_count])
+            && u_fe.u_rd.beat <= u_fe.u_rd.head.len;
+      end else begin
+        ok = ok && u_fe.u_rd.beat == '0;
+      end
+      invariants[1] = ok;
+      ok = 1'b1;
+      for (int i = 0; i < AR_FIFO_DEPTH; i++) begin
+        int unsigned e;
+        e = (int'(u_fe.u_rd.u_queue.u_queue.rd_ptr) + i) % AR_FIFO_DEPTH;
+        if (3'(i) < u_fe.u_rd.u_queue.u_queue.count) begin
+          ok = ok && u_fe.u_rd.u_queue.u_queue.slots[e].id == ar_id[split_count+1+i]
+              && u_fe.u_rd.u_queue.u_queue.slots[e].len == 8'(ar_len[split_count+1+i]);
+        end
+      end
+      invariants[2] = ok;
+
+      // every place holds a beat of an open burst, with its ID and last flag
+      ok = 1'b1;
+      for (int q = 0; q < PLACES; q++) begin
+        k = place_tag[q][TAG_WIDTH-1:1];
+        b = place_tag[q][0];
+        if (place_valid[q]) begin
+          split = k < split_count || (k == split_count && u_fe.u_rd.u_queue.head_valid
+              && {7'd0, b} < u_fe.u_rd.beat);
+          ok = ok && split && place_id[q] == ar_id[k] && place_last[q] == (b == ar_len[k])
+              && b <= ar_len[k] && {1'b0, b} >= ar_beats[k];
+        end
+      end
+      invariants[3] = ok;
+
+      // no two places hold one beat
+      ok = 1'b1;
+      for (int q = 0; q < PLACES; q++) begin
+        for (int r = q + 1; r < PLACES; r++) begin
+          if (place_valid[q] && place_valid[r]) ok = ok && place_tag[q] != place_tag[r];
+        end
+      end
+      invariants[4] = ok;
+
+      // every beat of an open burst is returned, held in one place or not yet split
+      ok = 1'b1;
+      for (int j = 0; j < MAX_READS; j++) begin
+        for (int c = 0; c < 2; c++) begin
+          if (READ_WIDTH'(j) < ar_count && 1'(c) <= ar_len[j]) begin
+            found = 1'b0;
+            for (int q = 0; q < PLACES; q++) begin
+              found = found || (place_valid[q] && place_tag[q] == {READ_WIDTH'(j), 1'(c)});
+            end
+            split = READ_WIDTH'(j) < split_count || (READ_WIDTH'(j) == split_count
+                && u_fe.u_rd.u_queue.head_valid && 8'(c) < u_fe.u_rd.beat);
+            ok = ok && (2'(c) < ar_beats[j] ? !found && split : found == split);
+          end
+        end
+      end
+      invariants[5] = ok;
+
+      // beats of one ID leave in tag order: R queue, then the read stage, then the ROB
+      ok = 1'b1;
+      for (int q = 0; q < PLACES; q++) begin
+        for (int r = 0; r < PLACES; r++) begin
+          if (place_valid[q] && place_valid[r] && place_rank[q] < place_rank[r]
+              && place_id[q] == place_id[r]) begin
+            ok = ok && place_tag[q] < place_tag[r];
+          end
+        end
+      end
+      invariants[6] = ok;
+
+      // ROB chains: hold, tail and next follow the tags of each ID
+      for (int j = 0; j < ROB_DEPTH; j++) begin
+        slot_hold[j] = 1'b0;
+        slot_tail[j] = 1'b1;
+        for (int i = 0; i < ROB_DEPTH; i++) begin
+          if (i != j && place_valid[i] && place_id[i] == place_id[j]) begin
+            if (rob_tag[i] < rob_tag[j]) slot_hold[j] = 1'b1;
+            if (rob_tag[i] > rob_tag[j]) slot_tail[j] = 1'b0;
+          end
+        end
+      end
+      ok = 1'b1;
+      for (int j = 0; j < ROB_DEPTH; j++) begin
+        if (place_valid[j]) begin
+          ok = ok && u_fe.u_rob.hold[j] == slot_hold[j] && u_fe.u_rob.tail[j] == slot_tail[j];
+          if (!slot_tail[j]) begin
+            logic [ROB_IDX_WIDTH-1:0] n;
+            n  = u_fe.u_rob.next[j];
+            ok = ok && place_valid[n] && place_id[n] == place_id[j] && rob_tag[n] > rob_tag[j];
+            for (int i = 0; i < ROB_DEPTH; i++) begin
+              if (place_valid[i] && place_id[i] == place_id[j]) begin
+                ok = ok && !(rob_tag[i] > rob_tag[j] && rob_tag[i] < rob_tag[n]);
+              end
+            end
+          end
+        end
+      end
+      invariants[7] = ok;
+
+      // ROB age order follows the tags
+      ok = 1'b1;
+      for (int i = 0; i < ROB_DEPTH; i++) begin
+        for (int j = i + 1; j < ROB_DEPTH; j++) begin
+          if (place_valid[i] && place_valid[j]) begin
+            ok = ok && u_fe.u_rob.order[i*ROB_DEPTH-((i*(i+1))>>1)+j-i-1] == (rob_tag[i] < rob_tag[j]);
+          end
+        end
+      end
+      invariants[14] = ok;
+
+      // ROB pick and R queue credit
+      ok = !u_fe.u_rob.pick_valid_q || (u_fe.u_rob.state[u_fe.u_rob.pick_q] == 2'd2
+          && !u_fe.u_rob.hold[u_fe.u_rob.pick_q]);
+      ok = ok && u_fe.u_rob.pick_onehot_q == (u_fe.u_rob.pick_valid_q
+          ? ROB_DEPTH'(1) << u_fe.u_rob.pick_q : '0);
+      ok = ok && u_fe.u_rob.credit == (3'(u_fe.u_rob.out_count) + 3'(u_fe.u_rob.inflight_valid)
+          < 3'(OUT_DEPTH)) && 3'(u_fe.u_rob.out_count) + 3'(u_fe.u_rob.inflight_valid) <= 3'(OUT_DEPTH);
+      ok = ok && u_fe.u_rob.u_out.rd_ptr < 2'(OUT_DEPTH) && u_fe.u_rob.u_out.wr_ptr
+          == 2'((u_fe.u_rob.u_out.rd_ptr + u_fe.u_rob.out_count) % OUT_DEPTH);
+      invariants[8] = ok;
+
+      // slots waiting for a line: the back end, the line request register or a forward copy
+      ok = 1'b1;
+      for (int s = 0; s < ROB_DEPTH; s++) begin
+        if (rob_wait[s]) begin
+          ok = ok && u_fe.u_rob.state[s] == 2'd1 && u_fe.u_rob.src[s] != 2'd2
+              && !(u_fe.u_rd.req_valid && u_fe.u_rd.rd_req.rob == ROB_IDX_WIDTH'(s));
+        end
+      end
+      if (u_fe.u_rd.req_valid) begin
+        ok = ok && u_fe.u_rob.state[rd_req.rob] == 2'd1 && u_fe.u_rob.src[rd_req.rob] != 2'd2;
+      end
+      invariants[9] = ok;
+
+      ok = 1'b1;
+      for (int e = 0; e < FWD_DEPTH; e++) begin
+        if (u_fe.u_rob.fwd_state[e] == 2'd1 || u_fe.u_rob.fwd_state[e] == 2'd2) begin
+          ok = ok && u_fe.u_rob.state[u_fe.u_rob.fwd_rob[e]] == 2'd1
+              && u_fe.u_rob.src[u_fe.u_rob.fwd_rob[e]] == 2'd2
+              && u_fe.u_rob.src_entry[u_fe.u_rob.fwd_rob[e]] == 2'(e)
+              && u_fe.u_wdb.used[u_fe.u_rob.fwd_wdb[e]];
+        end
+        ok = ok && (u_fe.u_rob.fwd_state[e] == 2'd2)
+            == (u_fe.u_wdb.copy_data_valid && u_fe.u_rob.flight_entry == 2'(e));
+      end
+      if (u_fe.u_wdb.copy_data_valid) begin
+        ok = ok && u_fe.u_rob.flight_rob == u_fe.u_rob.fwd_rob[u_fe.u_rob.flight_entry]
+            && u_fe.u_rob.flight_onehot == ROB_DEPTH'(1) << u_fe.u_rob.flight_rob;
+      end
+      invariants[10] = ok;
+
+      // forward entries: a full one feeds a ready slot or the read stage, and the ready flags
+      // never promise more entries than are free
+      ok = 1'b1;
+      for (int e = 0; e < FWD_DEPTH; e++) begin
+        logic [ROB_IDX_WIDTH-1:0] slot;
+        slot = u_fe.u_rob.fwd_rob[e];
+        if (u_fe.u_rob.fwd_state[e] == 2'd3) begin
+          ok = ok && ((u_fe.u_rob.state[slot] == 2'd2 && u_fe.u_rob.src[slot] == 2'd2
+              && u_fe.u_rob.src_entry[slot] == 2'(e)) || (u_fe.u_rob.inflight_valid
+              && u_fe.u_rob.inflight_src == 2'd2 && u_fe.u_rob.inflight_entry == 2'(e)));
+        end
+      end
+      for (int s = 0; s < ROB_DEPTH; s++) begin
+        ok = ok && u_fe.u_rob.state[s] != 2'd3;
+        if (u_fe.u_rob.state[s] == 2'd2 && u_fe.u_rob.src[s] == 2'd2) begin
+          ok = ok && u_fe.u_rob.fwd_state[u_fe.u_rob.src_entry[s]] == 2'd3
+              && u_fe.u_rob.fwd_rob[u_fe.u_rob.src_entry[s]] == ROB_IDX_WIDTH'(s);
+        end
+        if (u_fe.u_rob.state[s] == 2'd1 && u_fe.u_rob.src[s] == 2'd2) begin
+          ok = ok && (u_fe.u_rob.fwd_state[u_fe.u_rob.src_entry[s]] == 2'd1
+              || u_fe.u_rob.fwd_state[u_fe.u_rob.src_entry[s]] == 2'd2)
+              && u_fe.u_rob.fwd_rob[u_fe.u_rob.src_entry[s]] == ROB_IDX_WIDTH'(s);
+        end
+      end
+      if (u_fe.u_rob.inflight_valid && u_fe.u_rob.inflight_src == 2'd2) begin
+        ok = ok && u_fe.u_rob.fwd_state[u_fe.u_rob.inflight_entry] == 2'd3;
+        for (int s = 0; s < ROB_DEPTH; s++) begin
+          ok = ok && !(u_fe.u_rob.state[s] != 2'd0 && u_fe.u_rob.src[s] == 2'd2
+              && u_fe.u_rob.src_entry[s] == u_fe.u_rob.inflight_entry);
+        end
+      end
+      begin
+        logic [2:0] free;
+        free = '0;
+        for (int e = 0; e < FWD_DEPTH; e++) free = free + 3'(u_fe.u_rob.fwd_state[e] == 2'd0);
+        ok = ok && 3'($countones(u_fe.u_rob.fwd_ready_q)) <= free;
+      end
+      invariants[15] = ok;
+
+      // write side: outstanding count, AW queue and W beat
+      ok = u_fe.u_wr.bursts == 4'(aw_count - b_done);
+      ok = ok && (u_fe.u_wr.u_aw_queue.head_valid || u_fe.u_wr.u_aw_queue.queue_empty);
+      ok = ok && u_fe.u_wr.u_aw_queue.u_queue.count <= 3'(AW_FIFO_DEPTH)
+          && u_fe.u_wr.u_aw_queue.u_queue.rd_ptr < 3'(AW_FIFO_DEPTH)
+          && u_fe.u_wr.u_aw_queue.u_queue.wr_ptr == 3'((u_fe.u_wr.u_aw_queue.u_queue.rd_ptr
+          + u_fe.u_wr.u_aw_queue.u_queue.count) % AW_FIFO_DEPTH);
+      ok = ok && 4'(aw_count) - 4'(w_burst) == 4'(u_fe.u_wr.u_aw_queue.head_valid)
+          + 4'(u_fe.u_wr.u_aw_queue.u_queue.count);
+      if (u_fe.u_wr.u_aw_queue.head_valid) begin
+        ok = ok && u_fe.u_wr.head.id == aw_id[w_burst]
+            && u_fe.u_wr.head.len == 8'(aw_len[w_burst]) && u_fe.u_wr.beat == 8'(w_beat)
+            && (!w_beat || aw_len[w_burst]);
+      end else begin
+        ok = ok && u_fe.u_wr.beat == '0 && !w_beat;
+      end
+      for (int i = 0; i < AW_FIFO_DEPTH; i++) begin
+        int unsigned e;
+        e = (int'(u_fe.u_wr.u_aw_queue.u_queue.rd_ptr) + i) % AW_FIFO_DEPTH;
+        if (3'(i) < u_fe.u_wr.u_aw_queue.u_queue.count) begin
+          ok = ok && u_fe.u_wr.u_aw_queue.u_queue.slots[e].id == aw_id[w_burst+1+i]
+              && u_fe.u_wr.u_aw_queue.u_queue.slots[e].len == 8'(aw_len[w_burst+1+i]);
+        end
+      end
+      invariants[11] = ok;
+
+      // B queue holds the bursts whose last beat has left the request register, in AW order
+      ok = u_fe.u_wr.u_b_queue.count <= 4'(AW_QUEUE_DEPTH) && u_fe.u_wr.u_b_queue.wr_ptr
+          == 3'(u_fe.u_wr.u_b_queue.rd_ptr + 3'(u_fe.u_wr.u_b_queue.count));
+      if (u_fe.u_wr.req_valid && u_fe.u_wr.req_last) begin
+        ok = ok && w_burst != '0 && u_fe.u_wr.req_response.id == aw_id[w_burst-1]
+            && u_fe.u_wr.u_b_queue.count == 4'(w_burst) - 4'(b_done) - 4'd1;
+      end else begin
+        ok = ok && u_fe.u_wr.u_b_queue.count == 4'(w_burst) - 4'(b_done);
+      end
+      for (int i = 0; i < AW_QUEUE_DEPTH; i++) begin
+        logic [2:0] e;
+        e = 3'(u_fe.u_wr.u_b_queue.rd_ptr + 3'(i));
+        if (4'(i) < u_fe.u_wr.u_b_queue.count) begin
+          ok = ok && u_fe.u_wr.u_b_queue.slots[e].id == aw_id[b_done+i];
+        end
+      end
+      invariants[12] = ok;
+
+      // WDB slots: held by the write request register, the back end, a late release or a copy
+      ok = u_fe.u_wdb.count == WDB_COUNT_WIDTH'($countones(u_fe.u_wdb.used));
+      for (int s = 0; s < WDB_DEPTH; s++) begin
+        if (wdb_live[s]) begin
+          ok = ok && u_fe.u_wdb.used[s] && !u_fe.u_wdb.held_for_copy[s]
+              && !(u_fe.u_wdb.release_q && u_fe.u_wdb.release_q_slot == WDB_IDX_WIDTH'(s));
+        end
+        if (u_fe.u_wdb.held_for_copy[s]) ok = ok && u_fe.u_wdb.used[s];
+      end
+      if (u_fe.u_wr.req_valid && u_fe.u_wr.req_send) begin
+        ok = ok && u_fe.u_wdb.used[wr_req.wdb] && !wdb_live[wr_req.wdb]
+            && !u_fe.u_wdb.held_for_copy[wr_req.wdb]
+            && !(u_fe.u_wdb.release_q && u_fe.u_wdb.release_q_slot == wr_req.wdb);
+      end
+      if (u_fe.u_wdb.release_q) begin
+        ok = ok && u_fe.u_wdb.used[u_fe.u_wdb.release_q_slot]
+            && !u_fe.u_wdb.held_for_copy[u_fe.u_wdb.release_q_slot];
+      end
+      invariants[13] = ok;
+    end
+  end
+
   // Line requests in AR order, for the cover of a burst on both pseudo-channels. The count matches
   // lines to bursts only while no read has been answered locally.
   localparam int unsigned CAPACITY_WIDTH = 1 + 2 + 12 + 10;
@@ -534,6 +895,9 @@ module thb_axi_fe_formal
 
   b_within_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fair |-> asserts[8]);
+
+  invariants_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) invariants == '1);
   // verilator lint_on SYNCASYNCNET
 `endif
 
