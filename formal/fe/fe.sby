@@ -57,7 +57,7 @@ bmc: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=4 
 cover: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=4 -D FE_READS=8 -D FE_WRITES=3 --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
 bound: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=8 -D FE_READS=1 -D FE_WRITES=1 --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
 bound_order: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=8 -D FE_READS=2 -D FE_WRITES=1 -D FE_SINGLE_BEAT_READS --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
-prove: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D THB_FORMAL_SIZE=8 -D FE_READS=8 -D FE_WRITES=3 --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
+prove: read_slang --ignore-assertions -D FORMAL -D SYNTHESIS -D INVARIANTS -D THB_FORMAL_SIZE=8 -D FE_READS=8 -D FE_WRITES=3 --top thb_axi_fe_formal thb_pkg.sv fakeregfile_32x46.sv fakeregfile_64x64.sv thb_ram_1r1w.sv thb_fe_fifo.sv thb_fe_burst_queue.sv thb_fe_beat.sv thb_fe_map.sv thb_fe_rd.sv thb_fe_rob.sv thb_fe_wdb.sv thb_fe_wr.sv thb_axi_fe.sv thb_axi_fe_formal.sv
 prove: read_verilog -formal -DINVARIANTS thb_axi_fe_check.v
 bmc: read_verilog -formal thb_axi_fe_check.v
 cover: read_verilog -formal thb_axi_fe_check.v

@@ -434,8 +434,10 @@ module thb_axi_fe_formal
     end
   end
 
-  // Induction invariants. A read beat carries a tag of its burst in AR order and its beat number,
-  // from the split to the R handshake, and each place that holds beats is tied to the table.
+  // Induction invariants, built for the induction task alone because their logic slows the others.
+  // A read beat carries a tag of its burst in AR order and its beat number, from the split to the
+  // R handshake, and each place that holds beats is tied to the table.
+`ifdef INVARIANTS
   localparam int unsigned TAG_WIDTH = READ_WIDTH + 1;
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned PLACES = ROB_DEPTH + 1 + OUT_DEPTH;
@@ -793,6 +795,9 @@ module thb_axi_fe_formal
       invariants[13] = ok;
     end
   end
+`else
+  assign invariants = '1;
+`endif
 
   // Line requests in AR order, for the cover of a burst on both pseudo-channels. The count matches
   // lines to bursts only while no read has been answered locally.
