@@ -36,7 +36,8 @@ Properties
      - fe
      - a table of open bursts in AR and AW order: each R beat and B belongs to an
        open burst of its ID, RLAST marks its last beat, B follows AW order and the
-       last W beat, and no ROB or WDB slot is given out twice
+       last W beat, and no ROB or WDB slot is given out twice. Proved by
+       k-induction with the invariants listed under `Front end invariants`_
    * - every accepted request returns (no loss)
      - fe
      - the response time given under Responses in the interface specification,
@@ -72,9 +73,10 @@ task                     unit and harness                                  mode 
                          from the last ACT
 ``sched_bmc``            ``thb_sched`` of PC0, free requests on two rows   bounded      9
                          and two columns, free issue
-``fe_bmc``               ``thb_axi_fe`` with 4-entry buffers, an AXI       bounded      12
+``fe_prove``             ``thb_axi_fe`` with 8-entry buffers, an AXI       k-induction  1
                          master within the port rules, up to eight read
                          and three write bursts, a free back end
+``fe_bmc``               as ``fe_prove``, with 4-entry buffers             bounded      12
 ``fe_bound``             ``thb_axi_fe`` with 8-entry buffers, one read     bounded      28
                          and one write burst, the master and the back
                          end fair, lines within D = 3 cycles
@@ -82,10 +84,13 @@ task                     unit and harness                                  mode 
                          one write
 =======================  ================================================  ===========  =====
 
-Depths count cycles from the reset cycle. ``timing_deep``, ``timing_prove`` and
-``fe_bound_order`` are not default tasks (see `Limitations`_). The time limit
-of a task is 900 s in the timing job, 300 s in the refresh job and 600 s in the
-others, so the default tasks take at most 45 minutes on 2 cores. The bounded
+Depths count cycles from the reset cycle. ``timing_deep``, ``timing_prove``,
+``fe_bmc`` and ``fe_bound_order`` are not default tasks (see `Limitations`_).
+``fe_bmc`` checks the same assertions as ``fe_prove`` for 12 cycles only and is
+kept for a quick look at a change. The time limit of a task is 1500 s for
+``fe_prove``, 900 s in the timing job, 300 s in the refresh job and 600 s in
+the others. ``fe_prove`` needs about 7 minutes of one core, and its limit leaves
+room for a loaded machine. The bounded
 front end tasks run in the ``abc bmc3`` engine, which reaches these depths
 several times faster than the SMT engine.
 
@@ -137,8 +142,9 @@ registers from an arbitrary value that meets the register rules.
 
 The front end harness is built with the buffer sizes of the package replaced
 by the define ``THB_FORMAL_SIZE``. The AR and AW queues, the ROB and the WDB
-have 4 entries in ``fe_bmc`` and ``fe_cover``, so that a trace of 12 cycles can
-fill the ROB and the AR queue behind it, and 8 entries in ``fe_bound``. The
+have 8 entries in ``fe_prove`` and ``fe_bound``, and 4 entries in ``fe_bmc`` and
+``fe_cover``, so that a cover trace of 12 cycles can fill the ROB and the AR
+queue behind it. The
 forward buffer keeps its 4 entries. The master uses IDs of 2 bits and bursts of
 one or two beats, and the back end behind the front end is a free responder
 that stands for the schedulers, the command path and the DRAM.
@@ -200,11 +206,15 @@ its depth of 9 cycles is set by the selection pipeline: two requests to one
 line pass through insertion, the ready, pick and candidate stages and the two
 column commands of the first, and the second is then woken.
 
-The front end depth of 12 cycles holds two two-beat reads that fill the
-4-entry ROB and four bursts that then fill the AR queue, with the address
-register live from cycle 3. It also holds a two-beat read from its AR
-handshake to its last R beat, a two-beat write and its B, and a read of the
-same line and ID after that B. ``fe_bound`` checks the response time as the
+The front end proof ``fe_prove`` is a k-induction at k = 1 with 8-entry
+buffers. Its induction step assumes the assertions and the invariants of the
+next section in one cycle and proves them in the next, so the at-most-once,
+own-ID and order checks hold in every cycle of every run of up to eight read
+and three write bursts, not only in a window. The cap on bursts bounds the
+harness table, and eight reads of up to two beats fill the ROB and keep bursts
+waiting in the AR queue behind it. ``fe_bmc`` runs the same checks with 4-entry
+buffers for 12 cycles, which hold two two-beat reads that fill the ROB and four
+bursts that then fill the AR queue. ``fe_bound`` checks the response time as the
 age of each open burst against the limit of the interface specification, with
 D = 3, so 13 + 3 + 4n cycles for a read and 6 + 4n for a write. The master
 never holds RREADY or BREADY low for two cycles while a response is offered,
@@ -216,6 +226,105 @@ to 1 + 3 + 4n cycles on a copy of the harness, the task fails at step 12.
 ``fe_bound_order`` holds two single-beat reads, so that the line of the
 younger one can return first, and its depth of 30 cycles holds the limit of
 the second read when the AR handshakes are in cycles 3 and 4.
+
+Front end invariants
+--------------------
+
+The harness gives each read beat a tag, its burst's place in the AR order and
+its beat number, when the splitter allocates its ROB slot. The tag follows the
+beat to the RAM read stage and the R queue. The invariants tie the tags and the
+harness table to the state of the unit. The induction step needs every one of
+them. Each was added to exclude the unreachable start state of an induction
+counterexample (a count past the burst cap, ``live`` set with ``live_early``
+clear, a beat counter past the burst length, age order bits that form a cycle,
+a forward entry taken while none was free, a waiting forwarded slot without
+its entry, and an unused ROB state code).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - bit
+     - invariant
+   * - 0
+     - the counts of the table lie within the caps, no burst is accepted before
+       the port is live, returned beats stay within the burst length and the
+       answered writes are the oldest ones
+   * - 1, 2
+     - the AR head register holds the oldest burst that is not fully split, at a
+       beat within its length, and the AR FIFO holds the bursts after it, with
+       their IDs and lengths, its pointers matching its count
+   * - 3
+     - every live ROB slot, the RAM read stage and every R queue entry hold an
+       unreturned beat of a split burst, with the burst's ID and RLAST
+   * - 4
+     - no beat is held in two places
+   * - 5
+     - every beat of an open burst is returned, held in exactly one place or not
+       yet split
+   * - 6
+     - within one ID, R queue entries are older than the read stage, which is
+       older than every ROB slot
+   * - 7, 14
+     - in the ROB, ``hold`` is set exactly on a slot with an older live slot of
+       its ID, ``tail`` exactly on the youngest, ``next`` names the following
+       beat of the ID, and the age order bits follow the tags
+   * - 8
+     - the registered pick names a ready slot without a hold, the R credit
+       matches the R queue and the read stage, and the R queue pointers match
+       its count
+   * - 9
+     - a slot that the back end owes a line, or that the line request register
+       names, is waiting and not forwarded
+   * - 10, 15
+     - a forward entry in copy or flight names a waiting forwarded slot and a
+       used WDB slot, a full entry feeds a ready slot or the read stage, every
+       forwarded slot has its entry, an entry is in flight exactly while its
+       copy data is due, and the forward ready flags never promise more entries
+       than are free
+   * - 11
+     - the outstanding write count equals the bursts accepted and not answered,
+       the AW head holds the oldest burst whose W beats are not all taken, at the
+       harness's beat, and the AW FIFO holds the bursts after it
+   * - 12
+     - the B queue holds the IDs of the bursts whose last W beat has left the
+       request register, in AW order
+   * - 13
+     - the WDB count matches its used slots, a slot that the back end holds is
+       used and not pending release, and the request register's slot is used and
+       not yet held by the back end
+
+The invariants that concern one unit alone are also concurrent assertions at
+the end of that unit, and run in every top-level test:
+
+=============================  ======================  ============================================
+assertion                      unit                    meaning
+=============================  ======================  ============================================
+``pointers_match_count``       ``thb_fe_fifo``         pointers within the depth and apart by the
+                                                       count
+``queue_behind_head``          ``thb_fe_burst_queue``  the FIFO is empty while the head is
+``beat_within_burst``          ``thb_fe_rd``,          the beat counter lies within the head
+                               ``thb_fe_wr``           burst, and is zero without one
+``held_slot_used``             ``thb_fe_wdb``          a slot held for a copy is used, and so is
+                                                       a slot in a late release
+                                                       (``late_release_of_used_slot``)
+``known_slot_state``           ``thb_fe_rob``          no slot is in the unused state code
+``order_transitive``           ``thb_fe_rob``          the age order of the live slots is total
+``hold_while_older_of_id``     ``thb_fe_rob``          the hold, tail (``tail_is_youngest_of_id``)
+                                                       and next (``next_is_following_beat``)
+                                                       fields follow the age order of each ID
+``forward_slot_has_entry``     ``thb_fe_rob``          forwarded slots and forward entries name
+                                                       each other (``forward_entry_has_slot``)
+``forward_ready_within_free``  ``thb_fe_rob``          the ready flags promise only free entries
+``r_queue_within_credit``      ``thb_fe_rob``          the R queue and the read stage never hold
+                                                       more than three beats
+=============================  ======================  ============================================
+
+The invariants that relate the harness table to the unit need the unit's
+internal state, which the ports do not show, so they are checked in the
+harness only (its ``invariants_hold`` assertion) and not in the top-level
+tests. The port-level properties of ``dv/sva/thb_props.sv`` stand for them in
+simulation.
 
 Simulation
 ----------
@@ -279,10 +388,22 @@ task               result    time    2 cores  reached
 ``sched_cover``    PASS      243 s   187 s    every case
 ``timing_bmc``     PASS      482 s   533 s    depth 7
 ``timing_cover``   PASS      523 s   571 s    every case
-``fe_bmc``         PASS      124 s   69 s     depth 12
+``fe_prove``       PASS      872 s            proof by k-induction, 8-entry buffers
 ``fe_bound``       PASS      138 s   147 s    depth 28
 ``fe_cover``       PASS      92 s    108 s    every case, the last at step 11
 =================  ========  ======  =======  ==============================================
+
+The ``fe_prove`` row comes from a run of that task alone with SymbiYosys, as
+``formal/run.sh`` starts it, with one other task running, on the 8-core machine
+under a load average of about 30. It is not from a ``make formal`` run. The
+task took 872 s and 431 s of processor time, nearly all of it in the induction
+step. In the same conditions ``fe_cover`` passed in 170 s (103 s of processor
+time), reaching every case by step 11, and ``fe_bound`` passed in 313 s (158 s
+of processor time). The three default front end tasks so take about 11.5
+minutes of one core. The checks of ``fe_bmc`` with 8-entry buffers,
+run in the ``abc bmc3`` engine under that load, passed the first 12 cycles in
+579 s and had not decided the thirteenth after 12 more minutes, which is why
+the bounded check kept 4-entry buffers before the induction closed.
 
 The front end rows come from a later run of the front end tasks alone, four
 at once with ``fe_bound_order``, on the same machine under a load average of
@@ -315,6 +436,17 @@ holds one burst of each direction. With the planted fault of an urgent refresh t
 waits one debt too long (``debt > limit`` for ``debt >= limit`` in
 ``thb_refresh_pc``, on a copy of the RTL), ``refresh_prove`` fails.
 
+With the planted fault of a ROB slot that never waits for an older beat of its
+ID (``hold`` cleared at allocation in ``thb_fe_rob``, on a copy of the RTL), the
+induction step of ``fe_prove`` fails in under a minute and the engine of
+``fe_bmc`` finds a counterexample within its 12 cycles. On the checks without
+the invariants, at 8 entries, ``abc pdr`` had not decided after 20 minutes.
+
+The unit assertions added for the induction were run in the top-level tests
+``test_smoke_rw``, ``test_bursts``, ``test_ordering_same_id``,
+``test_ordering_mixed_ids``, ``test_errors`` and ``test_random`` (seed 1 each)
+through ``dv/run_tests.sh`` as ``make test`` calls it, and all six passed.
+
 In simulation, the bind module was run in every test of ``make test``, and
 planted faults on copies of the RTL fired ``a_trcd`` (tRCD shortened by two
 slots), ``a_tfaw`` (the tFAW ring always ready), ``a_debt_limit`` (the same
@@ -334,10 +466,17 @@ The induction step of the timing proof (``timing_prove``) and the 10-cycle
 bounded run (``timing_deep``) do not finish within the time limit, so in CI the
 timing table is proved for the first 7 cycles only, which misses the longest
 rule at formal size (the 14-slot WRA to ACT chain) and a second tFAW window.
-The scheduler and front end proofs are bounded and shallow, and neither closes
-by induction. ``fe_bmc`` accepts at most eight read and three write bursts in a
-run, each of one or two beats, with 4-entry front end buffers, and it follows
-them for 12 cycles.
+The scheduler proof is bounded and shallow and does not close by induction.
+The front end proof ``fe_prove`` holds for runs of at most eight read and three
+write bursts, each of one or two beats, with IDs of 2 bits. A fault that shows
+only after more bursts than that in one run, with longer bursts or with more
+IDs is left to simulation. The proof checks at most once, to the own ID and in
+order. That every burst is answered at all is checked only by ``fe_bound``,
+for one burst of each direction, and by ``a_nothing_lost`` in simulation. The
+back end of the harness returns data of zero, so the data path of the ROB, the
+forward buffer and the WDB is not checked by the proof. ``fe_cover`` reaches
+its cases with 4-entry buffers, so the full 8-entry ROB and AR queue are not
+shown reachable by a cover trace.
 
 The response-time task ``fe_bound`` checks one read and one write burst of up
 to two beats, with 8-entry buffers, whose limits fall within its 28 cycles. A
