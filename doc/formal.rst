@@ -388,7 +388,7 @@ task               result    time    2 cores  reached
 ``sched_cover``    PASS      243 s   187 s    every case
 ``timing_bmc``     PASS      482 s   533 s    depth 7
 ``timing_cover``   PASS      523 s   571 s    every case
-``fe_prove``       PASS      872 s            proof by k-induction, 8-entry buffers
+``fe_prove``       PASS      722 s            proof by k-induction, 8-entry buffers
 ``fe_bound``       PASS      138 s   147 s    depth 28
 ``fe_cover``       PASS      92 s    108 s    every case, the last at step 11
 =================  ========  ======  =======  ==============================================
@@ -396,10 +396,10 @@ task               result    time    2 cores  reached
 The ``fe_prove`` row comes from a run of that task alone with SymbiYosys, as
 ``formal/run.sh`` starts it, with one other task running, on the 8-core machine
 under a load average of about 30. It is not from a ``make formal`` run. The
-task took 872 s and 431 s of processor time, nearly all of it in the induction
+task took 722 s and 419 s of processor time, nearly all of it in the induction
 step. In the same conditions ``fe_cover`` passed in 170 s (103 s of processor
 time), reaching every case by step 11, and ``fe_bound`` passed in 313 s (158 s
-of processor time). The three default front end tasks so take about 11.5
+of processor time). The three default front end tasks so take about 11
 minutes of one core. The checks of ``fe_bmc`` with 8-entry buffers,
 run in the ``abc bmc3`` engine under that load, passed the first 12 cycles in
 579 s and had not decided the thirteenth after 12 more minutes, which is why
