@@ -21,13 +21,13 @@ LINT_BUILDS := \
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module thb_syn_top
 
-.PHONY: all ci lint lint-verilator lint-slang elab test model clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test model clean
 
 all: ci
 
 ci: lint elab test coverage formal mutants
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator lint-slang: | $(BUILD)/lint
 
@@ -46,6 +46,18 @@ lint-slang:
 	  > $(BUILD)/lint/slang.$${build%%:*}.log 2>&1 \
 	  && echo "lint slang $${build%%:*}: clean" \
 	  || { echo "lint slang $${build%%:*}: failed"; cat $(BUILD)/lint/slang.$${build%%:*}.log; exit 1; }'
+
+# Every SystemVerilog file must be left unchanged by verible-verilog-format with its default options.
+# The formatter's fail-safe mode is turned off, because it would pass a file that does not parse.
+FORMAT_FILES = $(shell git ls-files -- '*.sv' '*.svh' '*.v' | grep -E '^(rtl|dv|formal|syn)/')
+
+lint-format:
+	@command -v verible-verilog-format > /dev/null || { echo "lint format: verible-verilog-format not found"; exit 1; }
+	@[ -n "$(FORMAT_FILES)" ] || { echo "lint format: no SystemVerilog files listed by git"; exit 1; }
+	@printf '%s\n' $(FORMAT_FILES) | xargs -P $(JOBS) -I{} bash -c 'set -o pipefail; \
+	  verible-verilog-format --failsafe_success=false {} | cmp -s - {} \
+	  || { echo "lint format: {} differs from the formatter output or does not parse"; exit 1; }'
+	@echo "lint format: $(words $(FORMAT_FILES)) files clean"
 
 elab:
 	@mkdir -p $(BUILD)/elab
