@@ -78,6 +78,15 @@ model:
 coverage:
 	JOBS=$(JOBS) bash dv/coverage/run.sh $(BUILD)/coverage
 
+# The high-end build runs the default build's coverage tests. It is left out of CI, because its C++
+# compile alone takes over 15 minutes.
+.PHONY: coverage-high
+coverage-high:
+	@mkdir -p $(BUILD)
+	sed -n 's/^default /high /p' dv/coverage/tests.txt > $(BUILD)/coverage-high.tests.txt
+	BUILD_LIST=dv/coverage/builds_high.txt TEST_LIST=$(BUILD)/coverage-high.tests.txt JOBS=$(JOBS) \
+	  bash dv/coverage/run.sh $(BUILD)/coverage-high
+
 .PHONY: mutants
 mutants:
 	@mkdir -p $(BUILD)/mutants

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: dv/coverage/run.sh [OUT]   (OUT defaults to build/coverage, JOBS defaults to nproc)
+# BUILD_LIST and TEST_LIST name other lists of builds and runs than those of dv/coverage.
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -9,6 +10,8 @@ jobs=${JOBS:-$(nproc)}
 target=90
 here=dv/coverage
 known=dv/known_issues.txt
+build_list=${BUILD_LIST:-$here/builds.txt}
+test_list=${TEST_LIST:-$here/tests.txt}
 started=$(date +%s)
 
 # to stderr, so that a failure inside a redirected block is still seen
@@ -87,19 +90,19 @@ run() {
 export -f build run
 export out
 
-grep -vE '^\s*(#|$)' "$here/builds.txt" > "$out/builds.txt"
+grep -vE '^\s*(#|$)' "$build_list" > "$out/builds.txt"
 count=$(wc -l < "$out/builds.txt")
 [ "$count" -gt 0 ] || fail "no builds listed"
-# All builds start at once with JOBS compile jobs each. Verilator groups its C++ into one file per
-# compile job, and a single group of the whole testbench takes several times longer to compile.
+# The builds run one after another with JOBS compile jobs each, to keep within JOBS. Verilator groups
+# its C++ into one file per compile job, and one group of the whole testbench compiles several times slower.
 export build_jobs=$jobs
-xargs -P "$count" -L 1 bash -c 'build "$@"' _ < "$out/builds.txt" | tee "$out/built.txt"
+xargs -P 1 -L 1 bash -c 'build "$@"' _ < "$out/builds.txt" | tee "$out/built.txt"
 grep -q '^FAIL' "$out/built.txt" && fail "a coverage build failed"
 [ "$(grep -c '^built ' "$out/built.txt")" -eq "$count" ] || fail "$count builds listed, $(grep -c '^built ' "$out/built.txt") built"
 built=$(date +%s)
 
 # runs, the unit benches and the long tests first
-grep -vE '^\s*(#|$)' "$here/tests.txt" > "$out/tests.txt"
+grep -vE '^\s*(#|$)' "$test_list" > "$out/tests.txt"
 [ -s "$out/tests.txt" ] || fail "no tests listed"
 awk '{ print $1 }' "$out/tests.txt" | sort -u | while read -r name; do
   grep -q "^$name " "$out/builds.txt" || fail "test of an unknown build: $name"
