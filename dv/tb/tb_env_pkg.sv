@@ -26,6 +26,7 @@ package tb_env_pkg;
     `include "tb_tests_cover.svh"
     `include "tb_tests_review.svh"
     `include "tb_tests_review2.svh"
+    `include "tb_tests_limits.svh"
   endclass
 
   tb_env env = new();

@@ -293,6 +293,10 @@ task run_test(string name);
     "test_dr28_refresh_before_aged": test_dr28_refresh_before_aged();
     "test_dr29_write_stall_after_refsb": test_dr29_write_stall_after_refsb();
     "test_dr30_refsb_behind_acts": test_dr30_refsb_behind_acts();
+    "test_ce_count_saturation": test_ce_count_saturation();
+    "test_pd_idle_max": test_pd_idle_max();
+    "test_timing_unusual_orders": test_timing_unusual_orders();
+    "test_sr_request_during_refresh": test_sr_request_during_refresh();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");
