@@ -123,13 +123,17 @@ Line and branch coverage
 coverage and the covergroups (``--coverage-line --coverage-user``), runs the
 tests of ``dv/coverage/tests.txt`` and merges their data. The builds are listed
 in ``dv/coverage/builds.txt``: the default parameters and one build with every
-parameter at its low end. The build with every parameter at its high end is
-left out, because its C++ compile alone took over 15 minutes, which does not fit
-the time of a CI run. That end is built and run by ``make lint`` and
-``make test``. Each build is made once and all of its tests run from its
-binary, ``JOBS`` at a time (``nproc`` by default). The builds split the
-design's per-cycle function into pieces of 2,000 statements, which took about a
-third off the C++ compile of the default build.
+parameter at its low end. The builds are made one after another, each with
+``JOBS`` compile jobs, and all tests of a build then run from its binary,
+``JOBS`` at a time (``nproc`` by default). The builds split the design's
+per-cycle function into pieces of 2,000 statements, which took about a third off
+the C++ compile of the default build.
+
+The build with every parameter at its high end (``NUM_BANKS`` 32,
+``QUEUE_DEPTH`` 64, ``ROW_WIDTH`` 15, ``AXI_ID_WIDTH`` 16) is measured by
+``make coverage-high``, which is not part of ``make ci`` because its C++ compile
+alone takes over 15 minutes. It runs the default build's tests of
+``dv/coverage/tests.txt`` and has the same pass rules as ``make coverage``.
 
 The figures are those of ``verilator_coverage --report summary`` on the merged
 data. Lines and branches are counted per instance and per parameter set, so a
@@ -143,6 +147,55 @@ line of its range, so that an exclusion whose line has moved fails.
 cover point is hit or waived. It fails when a tool is missing, a build or a
 test fails (unless the test is a known issue), a listed build or run gives no
 result, or a figure cannot be read.
+
+Unreached lines and branches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the tests of ``dv/tb/tb_tests_limits.svh`` were added, ``make coverage``
+left 9 lines and 67 branches unreached. Each is listed below with the test that
+now reaches it or the reason it is left. Line numbers are those of
+the RTL files, and a point counts once per parameter set, so a branch of a unit
+that is built with two parameter sets can appear twice.
+
+=========================================  ========  ==============================================================
+RTL file and lines                         points    test or reason
+=========================================  ========  ==============================================================
+``thb_refresh_pc.sv`` 106 to 367,          8 lines,  Low-end build only. Reached since that build also runs
+``thb_fe_rd.sv`` 85, ``thb_fe_wr.sv``      27        ``test_dr01_refresh_under_hits``, ``test_errors``,
+136, ``thb_fe_rob.sv`` 358 to 495          branches  ``test_ecc_errors``, ``test_power_states`` and
+                                                     ``test_dr15_forward_release``.
+``thb_ecc.sv`` 44                          1 branch  ``test_ce_count_saturation`` takes ``CE_COUNT`` across 0xFFFF.
+``thb_refresh_power.sv`` 85                1 branch  ``test_pd_idle_max`` waits out the largest ``PD_IDLE``.
+``thb_timing_delays.sv`` 90,               2         ``test_timing_unusual_orders`` programs tCCD above tRTW and
+``thb_timing_bank.sv`` 149                 branches  WL + 2 + tWTR, and tRTP above a write's recovery.
+``thb_refresh_power.sv`` 138               1 line    ``test_sr_request_during_refresh`` sends a read while a
+                                                     self-refresh entry waits for a refresh precharge.
+``thb_sched_queue.sv`` 259, 263, 360,      12        The arm depends on ``WRITE``, directly or through the staging
+383, 398, 512, 527, 626                    branches  and read-modify-write inputs that only the write queue uses,
+                                                     so it is fixed in each queue. The other queue reaches it.
+``thb_timing_counter.sv`` 26               4         These counters have ``NUM_LIMITS`` equal to ``NUM_SLOTS``, and
+                                           branches  ``limit`` is only called with an index below ``NUM_LIMITS``.
+``thb_timing_counter.sv`` 81               6         ``GIVEN_FITS`` is zero in these counters. Only the tRP counter
+                                           branches  sets it, and there the arm is reached.
+``thb_fe_rob.sv`` 191                      2         The arm runs (``slot_older`` is called with j < i in the pick
+                                           branches  loop), but the simulator does not count the taken arm of an
+                                                     ``if`` whose body ends in ``return`` in a function. A
+                                                     stand-alone copy of the function and loop also showed zero,
+                                                     and counted the arm once it set a result instead.
+``thb_cmd_capture.sv`` 128, 133, 143       6         Each needs the two slot words of an atom in slots that are not
+                                           branches  consecutive, which the interface specification (PHY interface,
+                                                     Read data) does not allow.
+``thb_fe_beat.sv`` 26                      1 branch  AxSIZE 7, a beat wider than the 64-byte bus, which AXI4 and the
+                                                     interface specification (AXI4 slave port, Acceptance) exclude.
+``thb_refresh_power.sv`` 74                1 branch  Not reached. The self-refresh idle count saturates after
+                                                     16,777,215 idle cycles (39 ms), beyond the run time of a test.
+``thb_init_seq.sv`` 109, 117               2         Not reached. An init PREA that is not issued in its first
+                                           branches  cycle, for example when ``cattrip`` rises in that cycle, has
+                                                     no test yet.
+``thb_timing_counter.sv`` 59               2         Not reached. A hit while the last wait is above the option's
+                                           branches  end, in the counters without a soon bit and in the per-PC
+                                                     counters, has not been worked out.
+=========================================  ========  ==============================================================
 
 Mutants
 -------
@@ -227,21 +280,29 @@ failed ``test_review_stress`` with seed 3, on an order check of the testbench.
 Results
 -------
 
-The coverage figures come from one run of ``make coverage`` with ``JOBS=3`` on
-a machine of 8 cores that other work loaded heavily, and the mutant figures
-from one run of ``make mutants`` with ``JOBS=4`` on 4 cores of the same
-machine, under a load average of 16 to 60.
+The coverage figures come from one run of ``make coverage`` and one of
+``make coverage-high``, each with ``JOBS=2`` on a machine of 8 cores that other
+work loaded to a load average of 30 to 60. The high-end run was made before the
+four tests ``test_ce_count_saturation``, ``test_pd_idle_max``,
+``test_timing_unusual_orders`` and ``test_sr_request_during_refresh`` were
+added to its list. The mutant figures come from one run of ``make mutants``
+with ``JOBS=4`` on 4 cores of the same machine, under a load average of 16 to
+60.
 
-=============================  ===================================================  ==================
+=============================  ===================================================  ======================
 figure                         measured                                             make target
-=============================  ===================================================  ==================
-line coverage                  99.6% (915 of 919)                                   ``make coverage``
-branch coverage                94.4% (1,054 of 1,116)                               ``make coverage``
+=============================  ===================================================  ======================
+line coverage                  100% (987 of 987)                                    ``make coverage``
+branch coverage                97.0% (1,150 of 1,186)                               ``make coverage``
 cover points                   241 of 242 hit, 1 waived                             ``make coverage``
-coverage wall time             963 s (builds 880 s, runs 83 s)                      ``make coverage``
+coverage wall time             1,306 s (builds 1,090 s, runs 216 s)                 ``make coverage``
+high-end line coverage         99.9% (839 of 840)                                   ``make coverage-high``
+high-end branch coverage       96.1% (969 of 1,008)                                 ``make coverage-high``
+high-end cover points          241 of 242 hit, 1 waived                             ``make coverage-high``
+high-end wall time             2,106 s (build 1,435 s, runs 671 s)                  ``make coverage-high``
 mutants                        30 rows, 23 killed, 6 proved equivalent, 1 waived    ``make mutants``
 mutant wall time               582 s                                                ``make mutants``
-=============================  ===================================================  ==================
+=============================  ===================================================  ======================
 
 Row m06 left the table when its line left the scheduler, and m34 was drawn in
 its place with a second seed. m34 is waived, because it changes the APB setup
@@ -260,6 +321,11 @@ proved equivalent again on the split scheduler and the retimed timing engine.
 Open items
 ----------
 
-Four lines are not reached, one each in the read and write paths of the front
-end, in the reorder buffer and in the refresh and power manager, and 62
-branches. The cases they stand for have not been worked out.
+Every RTL line is reached, and 36 branches are not. Of these, 31 cannot be
+reached or are not counted by the simulator, for the reasons given under
+Unreached lines and branches. The other five can be reached and have no test: the saturation of the self-refresh idle count, the two
+init PREAs that are not issued in their first cycle, and the two counter
+branches of ``thb_timing_counter.sv`` line 59. The high-end build leaves one
+line unreached, line 138 of ``thb_refresh_power.sv``, which
+``test_sr_request_during_refresh`` reaches in the default build but which was
+not in the high-end run's list.
