@@ -4,6 +4,7 @@
 dv/sva/thb_timing_monitor.sv
 dv/sva/thb_timing_ref.sv
 dv/sva/thb_timing_check.sv
+dv/sva/thb_timing_invariants.sv
 dv/sva/thb_props.sv
 +incdir+dv/tb
 dv/tb/tb_pkg.sv

@@ -8,6 +8,8 @@ rtl/thb_timing_bank.sv
 rtl/thb_timing_pc.sv
 dv/sva/thb_timing_ref.sv
 dv/sva/thb_timing_check.sv
+dv/sva/thb_timing_monitor.sv
+dv/sva/thb_timing_invariants.sv
 rtl/thb_timing_pairs.sv
 rtl/thb_timing.sv
 dv/unit/timing/thb_timing_model_pkg.sv
