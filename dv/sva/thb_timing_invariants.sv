@@ -234,9 +234,14 @@ module thb_timing_invariants
                                                  : (settled == SETTLE_WIDTH'(since_reset))));
 
   // waits expected from the ages
-  function automatic logic [CW-1:0] left(input int delay, input age_t age);
-    int remaining;
-    remaining = delay - int'(age);
+  // signed differences, kept narrow for the proof
+  localparam int unsigned DIFF_WIDTH = ((CW > AGE_WIDTH) ? CW : AGE_WIDTH) + 2;
+
+  typedef logic signed [DIFF_WIDTH-1:0] diff_t;
+
+  function automatic logic [CW-1:0] left(input logic [CW-1:0] delay, input age_t age);
+    diff_t remaining;
+    remaining = diff_t'({1'b0, delay}) - diff_t'(age);
     return (remaining > 0) ? CW'(remaining) : '0;
   endfunction
 
@@ -248,13 +253,13 @@ module thb_timing_invariants
     return (index < NUM_SLOTS) ? CW'(index) : CW'(SOON_SLOTS);
   endfunction
 
-  int write_recovery;
-  int write_to_read;
-  int read_done;
+  logic [CW-1:0] write_recovery;
+  logic [CW-1:0] write_to_read;
+  logic [CW-1:0] read_done;
 
-  assign write_recovery = int'(timing.wl) + NUM_SLOTS + int'(timing.twr);
-  assign write_to_read  = int'(timing.wl) + NUM_SLOTS + int'(timing.twtr);
-  assign read_done      = int'(timing.rl) + NUM_SLOTS;
+  assign write_recovery = CW'(timing.wl) + CW'(NUM_SLOTS) + CW'(timing.twr);
+  assign write_to_read  = CW'(timing.wl) + CW'(NUM_SLOTS) + CW'(timing.twtr);
+  assign read_done      = CW'(timing.rl) + CW'(NUM_SLOTS);
 
   // bank rules
   logic [NUM_PC-1:0][NB-1:0] rc_good;
@@ -275,18 +280,18 @@ module thb_timing_invariants
         logic [CW-1:0] act_spacing;
         logic [CW-1:0] refsb_spacing;
         rc_good[p][b] = bank_rc_wait[p][b] ==
-            left(int'(timing.trc), u_ages.monitor.pc[p].bank[b].act);
+            left(CW'(timing.trc), u_ages.monitor.pc[p].bank[b].act);
         rcd_good[p][b] = bank_rcd_wait[p][b] ==
-            left(int'(timing.trcd), u_ages.monitor.pc[p].bank[b].act);
+            left(CW'(timing.trcd), u_ages.monitor.pc[p].bank[b].act);
         ras_good[p][b] = bank_ras_wait[p][b] ==
-            left(int'(timing.tras), u_ages.monitor.pc[p].bank[b].act);
+            left(CW'(timing.tras), u_ages.monitor.pc[p].bank[b].act);
         rp_good[p][b] = bank_rp_wait[p][b] ==
-            left(int'(timing.trp), u_ages.monitor.pc[p].bank[b].pre);
+            left(CW'(timing.trp), u_ages.monitor.pc[p].bank[b].pre);
         rfcsb_good[p][b] = bank_rfcsb_wait[p][b] ==
-            left(int'(timing.trfcsb), u_ages.monitor.pc[p].bank[b].refsb);
+            left(CW'(timing.trfcsb), u_ages.monitor.pc[p].bank[b].refsb);
         column_pre = larger(
           left(
-            int'(timing.trtp), u_ages.monitor.pc[p].bank[b].rd
+            CW'(timing.trtp), u_ages.monitor.pc[p].bank[b].rd
           ),
           left(
             write_recovery, u_ages.monitor.pc[p].bank[b].wr)
@@ -297,13 +302,13 @@ module thb_timing_invariants
         for (int other = 0; other < NB; other++) begin
           if (other != b) begin
             act_spacing =
-                larger(act_spacing, left(int'(timing.trrd), u_ages.monitor.pc[p].bank[other].act));
+                larger(act_spacing, left(CW'(timing.trrd), u_ages.monitor.pc[p].bank[other].act));
             act_spacing = larger(act_spacing,
-                                 left(int'(timing.trrefd), u_ages.monitor.pc[p].bank[other].refsb));
+                                 left(CW'(timing.trrefd), u_ages.monitor.pc[p].bank[other].refsb));
             refsb_spacing = larger(refsb_spacing,
-                                   left(int'(timing.trrefd), u_ages.monitor.pc[p].bank[other].act));
+                                   left(CW'(timing.trrefd), u_ages.monitor.pc[p].bank[other].act));
             refsb_spacing = larger(
-                refsb_spacing, left(int'(timing.trrefd), u_ages.monitor.pc[p].bank[other].refsb));
+                refsb_spacing, left(CW'(timing.trrefd), u_ages.monitor.pc[p].bank[other].refsb));
           end
         end
         act_spacing_good[p][b] = bank_act_spacing_wait[p][b] == act_spacing;
@@ -311,7 +316,7 @@ module thb_timing_invariants
 
         // an open bank was activated after tRP, so no precharge is pending on it
         open_good[p][b] = !u_ages.monitor.pc[p].bank[b].open
-                        || (int'(u_ages.monitor.pc[p].bank[b].pre) >= int'(timing.trp));
+                        || (diff_t'(u_ages.monitor.pc[p].bank[b].pre) >= diff_t'({1'b0, timing.trp}));
 
         // each registered ok bit is the compare of its wait
         bank_ok_good[p][b] = 1'b1;
@@ -343,19 +348,19 @@ module thb_timing_invariants
     for (int p = 0; p < NUM_PC; p++) begin
       read_good[p] = pc_read_wait[p] == larger(
         left(
-          int'(timing.tccd), u_ages.monitor.pc[p].column
+          CW'(timing.tccd), u_ages.monitor.pc[p].column
         ),
         left(
           write_to_read, u_ages.monitor.pc[p].wr)
       );
       write_good[p] = pc_write_wait[p] == larger(
         left(
-          int'(timing.tccd), u_ages.monitor.pc[p].column
+          CW'(timing.tccd), u_ages.monitor.pc[p].column
         ),
         left(
-          int'(timing.trtw), u_ages.monitor.pc[p].rd)
+          CW'(timing.trtw), u_ages.monitor.pc[p].rd)
       );
-      ref_good[p] = pc_ref_wait[p] == left(int'(timing.trfc), u_ages.monitor.pc[p].refresh);
+      ref_good[p] = pc_ref_wait[p] == left(CW'(timing.trfc), u_ages.monitor.pc[p].refresh);
       pc_ok_good[p] = 1'b1;
       for (int k = 0; k <= NUM_SLOTS; k++) begin
         pc_ok_good[p] = pc_ok_good[p] && (pc_ref_ok[p][k] == (pc_ref_wait[p] <= limit(k)));
@@ -378,7 +383,7 @@ module thb_timing_invariants
         entry = faw_oldest[p] + 2'(k);
         faw_good[p] = faw_good[p] &&
             (faw_window[p][entry] ==
-             left(int'(timing.tfaw), u_ages.monitor.pc[p].window[WINDOW_ACTS-1-k]));
+             left(CW'(timing.tfaw), u_ages.monitor.pc[p].window[WINDOW_ACTS-1-k]));
       end
       for (int s = 0; s < NUM_SLOTS; s++) begin
         faw_good[p] = faw_good[p] && (pc_faw_ok[p][s] == (pc_faw_wait[p] <= limit(s)));
@@ -398,12 +403,12 @@ module thb_timing_invariants
     logic [CW-1:0] reset_wait;
     logic [CW-1:0] expected;
     reset_wait = (since_reset == 2'd2) ? '0 : CW'(RESET_SLOTS - NUM_SLOTS * since_reset);
-    expected = larger(left(int'(timing.tcke), u_ages.monitor.pde),
-                      left(int'(timing.tcke), u_ages.monitor.sre));
-    expected = larger(expected, left(int'(timing.txp), u_ages.monitor.pdx));
-    expected = larger(expected, left(int'(timing.txs), u_ages.monitor.srx));
+    expected = larger(left(CW'(timing.tcke), u_ages.monitor.pde),
+                      left(CW'(timing.tcke), u_ages.monitor.sre));
+    expected = larger(expected, left(CW'(timing.txp), u_ages.monitor.pdx));
+    expected = larger(expected, left(CW'(timing.txs), u_ages.monitor.srx));
     power_good = power_wait == expected;
-    mode_good = mode_wait == larger(reset_wait, left(int'(timing.tmrd), u_ages.monitor.mrs));
+    mode_good = mode_wait == larger(reset_wait, left(CW'(timing.tmrd), u_ages.monitor.mrs));
     entry_good = entry_wait ==
         larger(left(write_recovery, u_ages.monitor.wr), left(read_done, u_ages.monitor.rd));
     channel_ok_good = 1'b1;

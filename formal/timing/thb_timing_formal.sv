@@ -260,22 +260,113 @@ module thb_timing_formal
     end
   end
 
-  // timing table
-  thb_timing_monitor #(
-      .NB       (NB),
-      .RW       (RW),
+  // timing table, and the invariants that tie the engine's waits to its ages
+  thb_timing_invariants #(
+      .CFG      (CFG),
+      .CW       (LONG_TIMING_WIDTH + 1),
       .AGE_WIDTH(6),
-      .AGE_NEVER(16)
-  ) u_monitor (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .timing       (timing),
-      .issue_row    (issue_row),
-      .issue_col    (issue_col),
+      .AGE_NEVER(16),
+      .ROW_GIVEN(1'b1)
+  ) u_invariants (
+      .clk(clk),
+      .rst_n(rst_n),
+      .timing(timing),
+      .issue_row(issue_row),
+      .issue_col(issue_col),
       .issue_col_row(issue_col_row),
-      .bank_open    (bank_open),
-      .bank_row     (bank_row),
-      .power        (u_timing.power)
+      .bank_open(bank_open),
+      .bank_row(bank_row),
+      .power(u_timing.power),
+      .bank_rc_wait(u_timing.bank_rc_wait),
+      .bank_rp_wait(u_timing.bank_rp_wait),
+      .bank_rfcsb_wait(u_timing.bank_rfcsb_wait),
+      .bank_ras_wait(u_timing.bank_ras_wait),
+      .bank_column_pre_wait(u_timing.bank_column_pre_wait),
+      .bank_rcd_wait(u_timing.bank_rcd_wait),
+      .bank_act_spacing_wait(u_timing.bank_act_spacing_wait),
+      .bank_refsb_spacing_wait(u_timing.bank_refsb_spacing_wait),
+      .bank_rc_ok(u_timing.bank_rc_ok),
+      .bank_rp_ok(u_timing.bank_rp_ok),
+      .bank_rfcsb_ok(u_timing.bank_rfcsb_ok),
+      .bank_pre_ok(u_timing.bank_pre_ok),
+      .bank_rcd_ok(u_timing.bank_rcd_ok),
+      .bank_act_spacing_ok(u_timing.bank_act_spacing_ok),
+      .bank_refsb_spacing_ok(u_timing.bank_refsb_spacing_ok),
+      .faw_window({u_timing.g_pc[1].u_pc.u_faw.window, u_timing.g_pc[0].u_pc.u_faw.window}),
+      .faw_oldest({u_timing.g_pc[1].u_pc.u_faw.oldest, u_timing.g_pc[0].u_pc.u_faw.oldest}),
+      .pc_faw_wait(u_timing.pc_faw_wait),
+      .pc_read_wait(u_timing.pc_read_wait),
+      .pc_write_wait(u_timing.pc_write_wait),
+      .pc_ref_wait(u_timing.pc_ref_wait),
+      .pc_faw_ok(u_timing.pc_faw_ok),
+      .pc_read_ok(u_timing.pc_read_ok),
+      .pc_write_ok(u_timing.pc_write_ok),
+      .pc_ref_ok(u_timing.pc_ref_ok),
+      .power_wait(u_timing.power_wait),
+      .mode_wait(u_timing.mode_wait),
+      .entry_wait(u_timing.entry_wait),
+      .power_ok(u_timing.power_ok),
+      .chan_ok(u_timing.chan_ok),
+      .entry_ok(u_timing.entry_ok),
+      .row_busy(u_timing.row_busy),
+      .delay_timing(u_timing.u_delays.timing),
+      .delay_sums({
+        u_timing.u_delays.write_recovery,
+        u_timing.u_delays.write_to_read,
+        u_timing.u_delays.read_to_write,
+        u_timing.u_delays.read_done
+      }),
+      .delay_waits({
+        u_timing.after_rp,
+        u_timing.until_rp,
+        u_timing.after_rc,
+        u_timing.until_rc,
+        u_timing.after_rfcsb,
+        u_timing.until_rfcsb,
+        u_timing.after_ras,
+        u_timing.until_ras,
+        u_timing.after_rtp,
+        u_timing.until_rtp,
+        u_timing.after_write,
+        u_timing.until_write,
+        u_timing.after_rcd,
+        u_timing.until_rcd,
+        u_timing.after_rrd,
+        u_timing.until_rrd,
+        u_timing.after_rrefd,
+        u_timing.until_rrefd,
+        u_timing.after_faw,
+        u_timing.after_ccd,
+        u_timing.until_ccd,
+        u_timing.after_write_read,
+        u_timing.until_write_read,
+        u_timing.after_read_write,
+        u_timing.until_read_write,
+        u_timing.after_rfc,
+        u_timing.until_rfc,
+        u_timing.after_mrd,
+        u_timing.until_mrd,
+        u_timing.after_xp,
+        u_timing.until_xp,
+        u_timing.after_xs,
+        u_timing.until_xs,
+        u_timing.after_cke,
+        u_timing.until_cke,
+        u_timing.after_read_done,
+        u_timing.until_read_done,
+        u_timing.after_rtp_rp,
+        u_timing.until_rtp_rp,
+        u_timing.after_write_rp,
+        u_timing.until_write_rp
+      }),
+      .delay_trp({u_timing.trp, u_timing.trp_minus_two})
   );
+
+  // the registers are held from the first cycle out of reset
+  always_comb begin
+    if (rst_n) begin
+      check_held : assert (timing_held);
+    end
+  end
 
 endmodule
