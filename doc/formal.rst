@@ -54,17 +54,52 @@ formal harness reads its immediate assertions (``FORMAL`` defined) and the
 simulation reads its concurrent ones. It also checks that the engine's bank
 state, open rows and power state follow the table.
 
+The timing proof is unbounded. The invariants that close its induction are
+kept in ``dv/sva/thb_timing_invariants.sv``, which holds its own copy of the
+monitor for the ages and ties the state of the engine to them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - invariant
+     - statement
+   * - bank, pseudo-channel and channel waits (``rc`` to ``entry_wait``)
+     - each remaining wait of the engine equals the programmed value less the
+       age of the last command of its rule, floored at zero, and the largest
+       such value where one counter serves several rules (tRRD and tRREFD,
+       tCCD and tWTR, tCCD and tRTW, tRTP and write recovery, tCKE, tXP and
+       tXS, read data and write recovery before PDE and SRE). The tRP wait
+       counts from the age of the last precharge, which is negative while an
+       auto-precharge is still pending. The tMRD wait also holds the reset wait
+       of 4 slots, 2 slots less in each cycle after reset.
+   * - ok bits (``bank_ok``, ``pc_ok``, ``channel_ok``)
+     - each registered ok bit of a slot equals the compare of its wait with the
+       slot (with the outlook of 5 slots for the last bit)
+   * - tFAW ring (``faw``)
+     - the four entries of the ring, from its oldest, hold the tFAW wait of the
+       last four ACTs of the pseudo-channel, from the oldest
+   * - open bank (``open``)
+     - an open bank has its last precharge at least tRP old
+   * - row bus (``row_busy``)
+     - the row slot is busy exactly when the last ACT was in slot 1 of the last
+       cycle
+   * - derived delays (``first_stage``, ``second_stage``)
+     - one cycle after reset the first stage of the delay registers holds the
+       registers and their sums, and a cycle later every derived wait follows
+       from the first stage
+   * - counters (``counters``)
+     - the reset and settle counters of the invariants agree
+
 Harnesses and modes
 -------------------
 
 =======================  ================================================  ===========  =====
 task                     unit and harness                                  mode         depth
 =======================  ================================================  ===========  =====
-``timing_bmc``           ``thb_timing``, two row and two column            bounded      7
+``timing_prove``         ``thb_timing``, two row and two column            k-induction  1
                          candidates of free commands, a packer that
                          places the picks that the engine allows
-``timing_deep``          as ``timing_bmc``                                 bounded      10
-``timing_prove``         as ``timing_bmc``, with the induction step        k-induction  10
 ``refresh_prove``        ``thb_refresh``, free TEMP, idle flags, bank      k-induction  20
                          state and queued banks, free scheduler ACTs
                          that the ACT hold stops, maintenance grants
@@ -82,10 +117,10 @@ task                     unit and harness                                  mode 
                          one write
 =======================  ================================================  ===========  =====
 
-Depths count cycles from the reset cycle. ``timing_deep``, ``timing_prove`` and
-``fe_bound_order`` are not default tasks (see `Limitations`_). The time limit
-of a task is 900 s in the timing job, 300 s in the refresh job and 600 s in the
-others, so the default tasks take at most 45 minutes on 2 cores. The bounded
+Depths count cycles from the reset cycle, and for a k-induction the depth is
+k. ``fe_bound_order`` is not a default task (see `Limitations`_). The time
+limit of a task is 900 s in the timing job, 300 s in the refresh job and 600 s
+in the others, so the default tasks take at most 45 minutes on 2 cores. The bounded
 front end tasks run in the ``abc bmc3`` engine, which reaches these depths
 several times faster than the SMT engine.
 
@@ -146,22 +181,23 @@ that stands for the schedulers, the command path and the DRAM.
 Depths
 ------
 
-The depth that the timing table needs is 10 cycles, which ``timing_deep``
-runs, and ``timing_prove`` extends it to a k-induction at k = 10. Neither
-finishes within the time limit, so the default task ``timing_bmc`` stops at 7
-cycles. After the two cycles in which the engine loads its delays, that leaves
-10 slots of commands, one tFAW window and every rule of up to 8 slots. The
-longest rule in the table at formal size is a WRA followed by its
-auto-precharge and then tRP, at most WL + 2 + tWR + tRP = 14 slots (7 cycles).
-The engine derives its delays from the registers in two registered stages, so
-a window of 7 + 2 cycles and one more for the check covers every state in which
-a past command can still matter. A window of 10 cycles also spans two tFAW
-windows of 8 slots, so the bounded run holds every timing window at formal
-size. For the induction, the states that a window does not forget (open banks,
-open rows and the power state) are checked against the table in every cycle,
-and so is the range of every age, so that the step can assume them. The
-engine's counters and ok bits are not yet tied to the table as invariants, and
-without them the induction step does not close.
+The timing proof is a k-induction at k = 1. Every state that the induction
+step starts from meets the invariants, so the step has to show only that one
+cycle of free commands keeps them and that no command it places breaks a rule
+of the table. The invariants fix every wait and ok bit that the engine's
+counters give, the tFAW ring and the delay registers, which together hold all
+that the engine keeps of past commands, so the step closes in one cycle. The proof therefore holds in every cycle after reset and covers every
+rule, the 14-slot chain of a WRA, its auto-precharge and tRP included, and any
+number of tFAW windows. It replaces the bounded run of 7 cycles, which missed
+that chain and a second tFAW window. A bounded run of 10 cycles, which would
+have held both, had passed only 9 cycles after 37 minutes.
+
+The induction step was closed in three rounds. The first counterexample
+started from an open bank with an auto-precharge still pending, whose PREA
+then gave a tRP wait that the table did not have. This gave the ``open``
+invariant. The second started from a settle counter past its limit. The third
+round passed in the SMT solver bitwuzla, while yices had not decided the
+step at k = 2 within the 900 s limit.
 
 The engine selects each counter's option a cycle after the issue, from
 registered hits. The harness drives the engine through its ports only, so the
@@ -245,6 +281,20 @@ assertion                      meaning
 ``a_nothing_lost``             no burst stays open for more than 20,000 cycles
 =============================  ===================================================================
 
+The invariants of the timing proof are bound into every ``thb_timing`` from
+``dv/sva/thb_timing_invariants.sv``, which ``dv/tb.f`` and the file list of the
+timing unit bench both read, so they run in the unit bench and in every
+top-level test, as ``a_rc`` to ``a_row_busy``, ``a_open``, ``a_first_stage``,
+``a_second_stage`` and ``a_counters``. The timing registers can change in
+simulation while the controller is disabled, and a wait that started under the
+old value then no longer follows the new one. A wait invariant is therefore
+checked while the registers are steady and have either not changed since
+reset or not changed for 1,025 cycles, by which time every age has saturated.
+The ok-bit, row-bus and counter invariants are checked in every cycle. The
+copy of the monitor in the bound module is given the open row of the addressed
+bank as the row of a column command, because the engine never sees that row,
+so the open-row rule is checked only by ``u_timing_monitor``.
+
 The ages of the simulation monitor are 12 bits wide, so every register value
 fits below the saturation value. In simulation the back end and the ready
 signals of the testbench are not bounded as the response-time rule requires,
@@ -277,8 +327,8 @@ task               result    time    2 cores  reached
 ``refresh_cover``  PASS      36 s    12 s     both urgent cases
 ``sched_bmc``      PASS      264 s   169 s    depth 9
 ``sched_cover``    PASS      243 s   187 s    every case
-``timing_bmc``     PASS      482 s   533 s    depth 7
-``timing_cover``   PASS      523 s   571 s    every case
+``timing_prove``   PASS      472 s            proof by k-induction (k = 1)
+``timing_cover``   PASS      484 s            every case, the last at step 7
 ``fe_bmc``         PASS      124 s   69 s     depth 12
 ``fe_bound``       PASS      138 s   147 s    depth 28
 ``fe_cover``       PASS      92 s    108 s    every case, the last at step 11
@@ -293,26 +343,23 @@ default front end tasks under a load average of 40 to 80 they took 197 s,
 The two refresh rows come from a later run of those two tasks alone, after the
 REFSB choice and the round check were added.
 
-In an earlier run under a heavier load, ``timing_deep`` (then the default
-timing task) reached step 7 of 10 within its 600 s.
+The two timing rows come from a later run of those two tasks alone, two at
+once, with SymbiYosys and its time limit on the same machine under a load
+average of 25 to 30. They took 218 s and 244 s of processor time, so the
+default timing tasks take about 8 minutes of one core. The ``2 cores`` column
+has no timing figures yet, because ``make formal JOBS=2`` has not been run
+since. Before the invariants, the bounded run of 7 cycles passed in 533 s on 2
+cores, a bounded run of 10 cycles passed only its first 9 cycles in 37
+minutes, and the induction step at k = 10 had not decided after 48 minutes.
 
-The timing tasks were run again on their own, with SymbiYosys and without the
-time limit, on the engine as it now stands and on the same machine under a load
-average of 25 to 65. ``timing_bmc`` passed at depth 7 in 287 s (110 s of
-processor time), and ``timing_cover`` reached every case in 478 s.
-``timing_deep`` passed the first 9 of its 10 cycles in 37 minutes and had not
-decided the tenth after 25 more minutes, so the table is proved bounded at 9
-cycles. Nine cycles leave 14 slots of commands after the two load cycles, which
-hold every rule of up to 12 slots, but not the 14-slot WRA to ACT chain or a
-second full tFAW window. The base case of ``timing_prove`` passed 8 cycles in 23
-minutes, and its induction step had not decided after 48 minutes.
+With a planted fault on a copy of the RTL, a column command legal without
+tRCD (``bank_rcd_ok`` left out of the column legality in ``thb_timing``),
+``timing_prove`` fails.
 
-The induction step of ``timing_prove``, run on its own under that load,
-had not decided after 18 minutes. ``fe_bound`` with two bursts of each
-direction and a depth of 36 reached step 13 within its 600 s in the ``abc
-bmc3`` engine, and ``abc pdr`` had not decided by then either, so the task
-holds one burst of each direction. With the planted fault of an urgent refresh that
-waits one debt too long (``debt > limit`` for ``debt >= limit`` in
+``fe_bound`` with two bursts of each direction and a depth of 36 reached step
+13 within its 600 s in the ``abc bmc3`` engine, and ``abc pdr`` had not
+decided by then either, so the task holds one burst of each direction. With
+the planted fault of an urgent refresh that waits one debt too long (``debt > limit`` for ``debt >= limit`` in
 ``thb_refresh_pc``, on a copy of the RTL), ``refresh_prove`` fails.
 
 In simulation, the bind module was run in every test of ``make test``, and
@@ -328,12 +375,11 @@ The refresh proof holds one timing set (every timing of 2 slots) and one
 interval per mode, so a fault that shows only with longer timings or intervals
 is left to simulation, where ``a_debt_limit`` runs at the full register
 values. The timing proof covers registers up to 4 slots (8 for tFAW, tRFC,
-tRFCSB and tXS), and simulation covers the rest.
+tRFCSB and tXS), 4 banks and the candidates of two row and two column
+sources, with the registers held from reset. Simulation covers the rest,
+and a change of the registers while the controller is disabled is checked
+only there.
 
-The induction step of the timing proof (``timing_prove``) and the 10-cycle
-bounded run (``timing_deep``) do not finish within the time limit, so in CI the
-timing table is proved for the first 7 cycles only, which misses the longest
-rule at formal size (the 14-slot WRA to ACT chain) and a second tFAW window.
 The scheduler and front end proofs are bounded and shallow, and neither closes
 by induction. ``fe_bmc`` accepts at most eight read and three write bursts in a
 run, each of one or two beats, with 4-entry front end buffers, and it follows
