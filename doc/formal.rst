@@ -354,7 +354,8 @@ minutes, and the induction step at k = 10 had not decided after 48 minutes.
 
 With a planted fault on a copy of the RTL, a column command legal without
 tRCD (``bank_rcd_ok`` left out of the column legality in ``thb_timing``),
-``timing_prove`` fails.
+``timing_prove`` fails on the tRCD rule of the monitor (``check_trcd``), and a
+bounded run of the same copy from reset reaches it at step 4.
 
 ``fe_bound`` with two bursts of each direction and a depth of 36 reached step
 13 within its 600 s in the ``abc bmc3`` engine, and ``abc pdr`` had not
