@@ -327,8 +327,8 @@ task               result    time    2 cores  reached
 ``refresh_cover``  PASS      36 s    12 s     both urgent cases
 ``sched_bmc``      PASS      264 s   169 s    depth 9
 ``sched_cover``    PASS      243 s   187 s    every case
-``timing_prove``   PASS      472 s            proof by k-induction (k = 1)
-``timing_cover``   PASS      484 s            every case, the last at step 7
+``timing_prove``   PASS      337 s            proof by k-induction (k = 1)
+``timing_cover``   PASS      243 s            every case, the last at step 7
 ``fe_bmc``         PASS      124 s   69 s     depth 12
 ``fe_bound``       PASS      138 s   147 s    depth 28
 ``fe_cover``       PASS      92 s    108 s    every case, the last at step 11
@@ -343,10 +343,11 @@ default front end tasks under a load average of 40 to 80 they took 197 s,
 The two refresh rows come from a later run of those two tasks alone, after the
 REFSB choice and the round check were added.
 
-The two timing rows come from a later run of those two tasks alone, two at
-once, with SymbiYosys and its time limit on the same machine under a load
-average of 25 to 30. They took 218 s and 244 s of processor time, so the
-default timing tasks take about 8 minutes of one core. The ``2 cores`` column
+The two timing rows come from a later run of those two tasks alone, one at a
+time, with SymbiYosys and its time limit on the same machine under a load
+average of 27 to 31. They took 198 s and 225 s of processor time, so the
+default timing tasks take about 7 minutes of one core. Run two at once under
+the same load, they took 472 s and 484 s. The ``2 cores`` column
 has no timing figures yet, because ``make formal JOBS=2`` has not been run
 since. Before the invariants, the bounded run of 7 cycles passed in 533 s on 2
 cores, a bounded run of 10 cycles passed only its first 9 cycles in 37
