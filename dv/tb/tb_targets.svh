@@ -293,6 +293,7 @@ task run_test(string name);
     "test_dr28_refresh_before_aged": test_dr28_refresh_before_aged();
     "test_dr29_write_stall_after_refsb": test_dr29_write_stall_after_refsb();
     "test_dr30_refsb_behind_acts": test_dr30_refsb_behind_acts();
+    "test_dr31_refsb_round": test_dr31_refsb_round();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");

@@ -1,4 +1,4 @@
-// review cases DR-27 to DR-30
+// review cases DR-27 to DR-31
 
 // requests of a pseudo-channel to one bank still waiting for their first column command
 function int waiting_in_bank(int pc, int bank);
@@ -556,4 +556,125 @@ task test_dr30_refsb_behind_acts();
   expect_true(
       rules.max_debt_seen[0] <= refresh_postpone && worst_debt[0] <= refresh_postpone, $sformatf(
       "refresh debt of PC0 reached %0d, POSTPONE %0d", rules.max_debt_seen[0], refresh_postpone));
+endtask
+
+// DR-31: per-bank mode with the largest tRFCSB the register holds. Banks b and c are opened
+// first, so that the closed banks take the round and b and c are owed last, as open free banks.
+// Every other bank then gets a read, so that it is busy or open when the next round starts. The
+// bank of the last REFSB sits out the first pick, which leaves b as the only closed free bank,
+// and its REFSB waits tRFCSB from its previous one. The checker fails a debt past POSTPONE and a
+// bank refreshed twice in one round.
+function int refsb_repeats(int pc);
+  int count;
+  count = 0;
+  for (int i = 2; i < refresh_banks[pc].size(); i++)
+  if (refresh_banks[pc][i] >= 0 && refresh_banks[pc][i] == refresh_banks[pc][i-2] &&
+      refresh_banks[pc][i-1] != refresh_banks[pc][i])
+    count++;
+  return count;
+endfunction
+
+task test_dr31_refsb_round();
+  int bank_b;
+  int bank_c;
+  int owed;
+  int waited;
+  int repeats;
+  bit running;
+  string what;
+  what = "per-bank round ending b, c with tRFCSB 1023";
+  default_settings();
+  refresh_per_bank = 1'b1;
+  refresh_postpone = 1;
+  refresh_pull_in = 0;
+  timing.trfcsb = 1023;
+  apply_reset(10);
+  initialize();
+  order.start(age_cap, 1'b0);
+  start_response_watch();
+  running = 1'b1;
+  worst_debt = '{default: 0};
+  fork
+    track_debt(running);
+  join_none
+  bank_b = 3;
+  bank_c = num_banks - 3;
+
+  // open b and c
+  read_line(line_address(1'b0, bank_b, 50, 0), 1);
+  read_line(line_address(1'b0, bank_c, 60, 0), 2);
+  wait_idle(2000, {what, ", opening reads"});
+
+  // the round comes down to b and c
+  waited = 0;
+  owed   = 0;
+  while (waited < 20000) begin
+    owed = 0;
+    for (int b = 0; b < num_banks; b++) if (!rules.refreshed_in_round[0][b]) owed++;
+    if (owed == 2 && !rules.refreshed_in_round[0][bank_b] && !rules.refreshed_in_round[0][bank_c])
+      break;
+    @(posedge vif.clk);
+    waited++;
+  end
+  expect_true(
+      owed == 2 && !rules.refreshed_in_round[0][bank_b] && !rules.refreshed_in_round[0][bank_c], {
+      what, ": the round never came down to b and c"});
+
+  // busy or open every other bank
+  for (int b = 0; b < num_banks; b++)
+    if (b != bank_b && b != bank_c) read_line(line_address(1'b0, b, 70, 0), 4);
+
+  // the new round's first pick, then two more intervals of debt
+  waited  = 0;
+  repeats = 0;
+  while (waited < 8 * interval_cycles() && repeats == 0) begin
+    @(posedge vif.clk);
+    waited++;
+    repeats = refsb_repeats(0);
+  end
+  repeat (2 * interval_cycles()) @(posedge vif.clk);
+  wait_idle(4000, what);
+  running = 1'b0;
+
+  foreach (refresh_banks[0][i])
+    $display(
+        "%s: REFSB %0d of PC0 to bank %0d in cycle %0d",
+        what,
+        i,
+        refresh_banks[0][i],
+        refresh_slots[0][i] / 2
+    );
+
+  // each whole round of REFSBs refreshes every bank once
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    int rounds;
+    rounds = refresh_banks[pc].size() / num_banks;
+    for (int r = 0; r < rounds; r++) begin
+      bit seen[BANK_LIMIT];
+      int missing;
+      seen = '{default: 1'b0};
+      for (int i = 0; i < num_banks; i++) seen[refresh_banks[pc][r*num_banks+i]] = 1'b1;
+      missing = 0;
+      for (int b = 0; b < num_banks; b++) if (!seen[b]) missing++;
+      expect_true(missing == 0, $sformatf(
+                  "%s: round %0d of PC%0d left %0d banks unrefreshed", what, r, pc, missing));
+    end
+  end
+
+  $display(
+      "%s: b %0d, c %0d, REFSBs on PC0 %0d, repeats across a round boundary PC0 %0d PC1 %0d, worst debt %0d (checker %0d), POSTPONE %0d",
+      what, bank_b, bank_c, refresh_banks[0].size(), refsb_repeats(0), refsb_repeats(1),
+      worst_debt[0], rules.max_debt_seen[0], refresh_postpone);
+  expect_true(refsb_repeats(0) > 0, {
+              what, ": no REFSB pattern b, c, b on PC0, so the case was not built"});
+  for (int pc = 0; pc < NUM_PC; pc++)
+    expect_true(rules.max_debt_seen[pc] <= refresh_postpone && worst_debt[pc] <= refresh_postpone,
+                $sformatf(
+                "%s: refresh debt of PC%0d reached %0d, POSTPONE %0d",
+                what,
+                pc,
+                rules.max_debt_seen[pc],
+                refresh_postpone
+                ));
+  check_device_image();
 endtask
