@@ -95,6 +95,7 @@ always @(posedge clk) begin
   end else begin
     if (env.w_busy && axi_rsp.w_ready === 1'b1) begin
       env.w_busy = 1'b0;
+      env.w_queue[0].w_cycles.push_back(cycle);
       env.w_beat++;
       if (env.w_beat > int'(env.w_queue[0].len)) begin
         void'(env.w_queue.pop_front());
@@ -138,7 +139,7 @@ always @(posedge clk) begin
           ) && model.reads_by_id[int'(axi_rsp.r.id)].size() != 0)
         finished = model.reads_by_id[int'(axi_rsp.r.id)][0];
       model.check_r(int'(axi_rsp.r.id), axi_rsp.r.data, axi_rsp.r.resp, axi_rsp.r.last, cycle);
-      if (finished != null && finished.beats_seen > finished.len) order.read_done(finished);
+      if (finished != null && finished.beats_seen > finished.len) order.read_done(finished, cycle);
       env.r_beats++;
       r_stalled = 1'b0;
     end else begin

@@ -15,9 +15,16 @@ package tb_order_pkg;
     tb_location_t location;
     bit [ATOMS_PER_LINE-1:0] atoms;
     bit [ATOMS_PER_LINE-1:0] issued;
+    bit [ATOMS_PER_LINE-1:0] full_atoms;
+    bit [ATOMS_PER_LINE-1:0] rmw_issued;
+    int beat;
     longint unsigned accepted;
     longint first_slot = -1;
     longint last_slot = -1;
+    longint rmw_slot = -1;
+    longint entry_estimate = -1;
+    bit forwarded;
+    bit done;
     longint ready_since = -1;
     longint act_allowed_since = -1;
   endclass
@@ -128,6 +135,13 @@ package tb_order_pkg;
     tb_line_request forwarded_reads[$];
     longint write_slots[longint unsigned][$];
 
+    // every request while enabled, and the reads by line and by burst, to settle forwards
+    tb_line_request requests[NUM_PC][$];
+    tb_line_request line_reads[longint unsigned][$];
+    tb_line_request burst_reads[tb_burst][$];
+    longint unsigned charges_moved;
+    longint unsigned reads_unexplained;
+
     // pseudo-channel turns, with the offers set by the bench
     bit turns_on;
     bit act_offer[NUM_PC];
@@ -184,6 +198,11 @@ package tb_order_pkg;
       for (int pc = 0; pc < NUM_PC; pc++) last_column_cycle[pc] = -2;
       write_slots.delete();
       line_writes.delete();
+      for (int pc = 0; pc < NUM_PC; pc++) requests[pc].delete();
+      line_reads.delete();
+      burst_reads.delete();
+      charges_moved = 0;
+      reads_unexplained = 0;
     endfunction
 
     // P of the selection order: the pipeline and the longest wait in the candidate register
@@ -213,6 +232,21 @@ package tb_order_pkg;
       return atoms;
     endfunction
 
+    // atoms of a write beat with every byte strobed
+    function bit [ATOMS_PER_LINE-1:0] beat_full_atoms(tb_burst burst, int beat);
+      bit [ATOMS_PER_LINE-1:0] atoms;
+      int atom_bytes;
+      atom_bytes = LINE_BYTES / ATOMS_PER_LINE;
+      atoms = '0;
+      if (!burst.is_write) return atoms;
+      for (int atom = 0; atom < ATOMS_PER_LINE; atom++) begin
+        atoms[atom] = 1'b1;
+        for (int lane = atom * atom_bytes; lane < (atom + 1) * atom_bytes; lane++)
+        if (!burst.strb[beat][lane]) atoms[atom] = 1'b0;
+      end
+      return atoms;
+    endfunction
+
     function void accepted(tb_burst burst, longint unsigned now);
       if (!enabled || burst.expect_resp != RESP_OKAY) return;
       for (int beat = 0; beat <= burst.len; beat++) begin
@@ -224,28 +258,181 @@ package tb_order_pkg;
         request.line = longint'(burst.beat_address(beat)) >> LINE_OFFSET_WIDTH;
         request.location = decode_line(request.line);
         request.atoms = beat_atoms(burst, beat);
+        request.full_atoms = beat_full_atoms(burst, beat);
         request.issued = '0;
+        request.rmw_issued = '0;
+        request.beat = beat;
         request.accepted = now;
         if (request.atoms == '0) continue;
+        requests[request.location.pc].push_back(request);
         if (burst.is_write) line_writes[request.line].push_back(request);
         if (burst.is_write) writes[request.location.pc].push_back(request);
-        else reads[request.location.pc].push_back(request);
+        else begin
+          reads[request.location.pc].push_back(request);
+          line_reads[request.line].push_back(request);
+          burst_reads[burst].push_back(request);
+        end
       end
     endfunction
 
-    // a read that never reaches the PHY was forwarded; it leaves with its burst
-    function void read_done(tb_burst burst);
-      if (!enabled) return;
-      for (int pc = 0; pc < NUM_PC; pc++) begin
-        for (int i = reads[pc].size() - 1; i >= 0; i--) begin
-          if (reads[pc][i].burst != burst) continue;
-          if (reads[pc][i].issued == '0) begin
-            forwarded++;
-            forwarded_reads.push_back(reads[pc][i]);
-          end
-          reads[pc].delete(i);
-        end
+    // A read is forwarded only from a write to its line that is full for every atom it needs
+    // and still pending when the read enters. The entry is not seen at the ports, so any such
+    // write that had not issued its last WR by the AR handshake may be the one. The strict form
+    // also needs the write to have entered by the earliest entry of the read, so its W handshake
+    // must come no later than the cycle after the AR handshake.
+    function bit may_forward(tb_line_request request, bit strict = 1'b0);
+      if (!line_writes.exists(request.line)) return 1'b0;
+      foreach (line_writes[request.line][i]) begin
+        tb_line_request write_request;
+        write_request = line_writes[request.line][i];
+        if ((write_request.full_atoms & request.atoms) != request.atoms) continue;
+        if (strict && write_request.burst.w_cycles.size() > write_request.beat &&
+            write_request.burst.w_cycles[write_request.beat] > request.accepted + 1)
+          continue;
+        if (write_request.last_slot < 0 || write_request.last_slot >= 2 * longint'(request.accepted))
+          return 1'b1;
       end
+      return 1'b0;
+    endfunction
+
+    // the read is in the queue of waiting reads exactly while it has commands to come
+    function void refile(tb_line_request request);
+      int pc;
+      int index;
+      pc = request.location.pc;
+      index = -1;
+      foreach (reads[pc][i]) if (reads[pc][i] == request) index = i;
+      if (request.done || request.forwarded || request.issued == request.atoms) begin
+        if (index >= 0) reads[pc].delete(index);
+      end else if (index < 0) begin
+        index = reads[pc].size();
+        foreach (reads[pc][i])
+        if (reads[pc][i].sequence_number > request.sequence_number && index == reads[pc].size())
+          index = i;
+        reads[pc].insert(index, request);
+      end
+    endfunction
+
+    // the RDs charged to a forwarded read belong to another read of its line
+    function void move_charge(tb_line_request from, tb_line_request to);
+      int pc;
+      pc = from.location.pc;
+      to.issued = from.issued;
+      to.first_slot = from.first_slot;
+      to.last_slot = from.last_slot;
+      if (from.last_slot > to.burst.last_column_slot) to.burst.last_column_slot = from.last_slot;
+      if (started[pc] == from) started[pc] = to;
+      from.issued = '0;
+      from.first_slot = -1;
+      from.last_slot = -1;
+      charges_moved++;
+      refile(from);
+      refile(to);
+    endfunction
+
+    function void mark_forwarded(tb_line_request request);
+      if (request.forwarded) return;
+      request.forwarded = 1'b1;
+      forwarded++;
+      forwarded_reads.push_back(request);
+      refile(request);
+    endfunction
+
+    function void unexplained(tb_line_request request, string why);
+      reads_unexplained++;
+      if (!exact_once && reads_unexplained <= 4)
+        $display(
+            "read of line %h (request %0d, AR cycle %0d, first RD slot %0d, last %0d) %s",
+            request.line,
+            request.sequence_number,
+            request.accepted,
+            request.first_slot,
+            request.last_slot,
+            why
+        );
+      if (exact_once)
+        fail_check($sformatf(
+                   "read of line %h (request %0d, AR cycle %0d) %s",
+                   request.line,
+                   request.sequence_number,
+                   request.accepted,
+                   why
+                   ));
+    endfunction
+
+    // The reads of a line take their RDs in order, and a forwarded read takes none. When the
+    // monitor finds that a read was forwarded after all, the RDs from it on move one read younger
+    // along the line, up to the first read that had none.
+    function bit shift_younger(tb_line_request forwarded_read);
+      tb_line_request chain[$];
+      bit found;
+      chain.push_back(forwarded_read);
+      found = 1'b0;
+      foreach (line_reads[forwarded_read.line][i]) begin
+        tb_line_request other;
+        other = line_reads[forwarded_read.line][i];
+        if (found || other.sequence_number <= forwarded_read.sequence_number || other.forwarded ||
+            other.atoms != forwarded_read.atoms)
+          continue;
+        if (chain[$].first_slot < 2 * longint'(other.accepted)) return 1'b0;
+        chain.push_back(other);
+        if (other.issued == '0) found = 1'b1;
+      end
+      if (!found) return 1'b0;
+      for (int k = chain.size() - 1; k > 0; k--) move_charge(chain[k-1], chain[k]);
+      mark_forwarded(forwarded_read);
+      return 1'b1;
+    endfunction
+
+    // the nearest older read of the line that may have been forwarded, with the RDs after it
+    function bit shift_from_older(tb_line_request request);
+      for (int strict = 1; strict >= 0; strict--) begin
+        tb_line_request source;
+        source = null;
+        for (int i = line_reads[request.line].size() - 1; i >= 0 && source == null; i--) begin
+          tb_line_request other;
+          other = line_reads[request.line][i];
+          if (other.sequence_number >= request.sequence_number || other.forwarded ||
+              other.atoms != request.atoms)
+            continue;
+          if (other.issued == '0) return 1'b0;
+          if (may_forward(other, 1'(strict))) source = other;
+        end
+        if (source != null) return shift_younger(source);
+      end
+      return 1'b0;
+    endfunction
+
+    // a read that returned before the data of its last RD could reach the PHY
+    function bit too_early(tb_line_request request, longint unsigned now);
+      return request.issued != '0 && request.last_slot >= 0 &&
+          request.last_slot + timing.rl > 2 * longint'(now) + 1;
+    endfunction
+
+    // When a read burst completes, each of its lines either had its own RDs or was forwarded.
+    // A line whose RDs are missing or too late for its data owns the RDs of an older read of its
+    // line that was forwarded, or was forwarded itself. Where both are possible, the read whose
+    // write was handshaken in time is taken as the forwarded one.
+    function void read_done(tb_burst burst, longint unsigned now = 0);
+      if (!enabled || !burst_reads.exists(burst)) return;
+      foreach (burst_reads[burst][k]) begin
+        tb_line_request request;
+        request = burst_reads[burst][k];
+        if (too_early(request, now) || request.issued == '0) begin
+          if (may_forward(request, 1'b1)) begin
+            if (request.issued != '0) void'(shift_younger(request));
+          end else void'(shift_from_older(request));
+          if (too_early(request, now) && may_forward(request)) void'(shift_younger(request));
+          if (request.issued == '0 && may_forward(request)) mark_forwarded(request);
+          if (too_early(request, now))
+            unexplained(request, "returned before the data of its RD could reach the PHY");
+          else if (request.issued == '0 && !request.forwarded)
+            unexplained(request, "completed without a RD and without a full write to forward from");
+        end
+        request.done = 1'b1;
+        refile(request);
+      end
+      burst_reads.delete(burst);
     endfunction
 
     // a write is ordered ahead of a read when its B handshake came before the read's AR
@@ -270,6 +457,28 @@ package tb_order_pkg;
         end
       end
       return null;
+    endfunction
+
+    // In ECC mode the RMW read of a partial write issues ahead of its WRs. It is the write's
+    // when the write is older than the read that would otherwise take the RD.
+    function bit rmw_read(int pc, int bank, int row, int atom_col, tb_line_request read_request,
+                          longint slot);
+      foreach (writes[pc][i]) begin
+        tb_line_request write_request;
+        write_request = writes[pc][i];
+        if (write_request.location.bank != bank || write_request.location.row != row ||
+            write_request.location.col != atom_col / 2)
+          continue;
+        if (!write_request.atoms[atom_col%2] || write_request.full_atoms[atom_col%2] ||
+            write_request.rmw_issued[atom_col%2] || write_request.issued != '0)
+          continue;
+        if (read_request != null && read_request.sequence_number < write_request.sequence_number)
+          return 1'b0;
+        write_request.rmw_issued[atom_col%2] = 1'b1;
+        if (write_request.rmw_slot < 0) write_request.rmw_slot = slot;
+        return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     // an older read of the line that has not finished
@@ -466,6 +675,7 @@ package tb_order_pkg;
       last_column_cycle[pc] = slot / 2;
       is_write = cmd.cmd inside {COL_WR, COL_WRA};
       request = match(is_write, pc, bank, row, int'(cmd.col), index);
+      if (!is_write && ecc_mode && rmw_read(pc, bank, row, int'(cmd.col), request, slot)) return;
       if (request == null) begin
         if (exact_once)
           fail_check($sformatf(

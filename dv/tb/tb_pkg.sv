@@ -357,6 +357,7 @@ package tb_pkg;
     bit responded;
     int beats_seen;
     longint last_column_slot = -1;
+    longint w_cycles[$];
 
     function int unsigned bytes_per_beat();
       return 1 << size;

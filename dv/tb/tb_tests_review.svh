@@ -124,23 +124,16 @@ endfunction
 
 // A line arrives in the front end after the PHY cycle of its second slot word, the capture and
 // the ECC decode. D is the longest arrival of any line counted from two cycles after its AR
-// handshake, which is no earlier than the cycle in which the scheduler took the request. A
-// forwarded read that is still waiting for its burst can be given the RD of a younger read of
-// its line, so a RD after the burst's last R beat is not counted.
+// handshake, which is no earlier than the cycle in which the scheduler took the request.
+// Forwarded lines have no RD and arrive from the write data buffer.
 function int read_line_delay();
   int delay;
-  longint finish[tb_burst];
   tb_line_request worst_line;
   delay = 0;
   worst_line = null;
-  foreach (read_finished[i]) finish[read_finished[i].burst] = read_finished[i].finish;
   foreach (read_lines[i]) begin
     longint arrival;
     if (read_lines[i].last_slot < 0) continue;
-    if (finish.exists(
-            read_lines[i].burst
-        ) && read_lines[i].last_slot / 2 > finish[read_lines[i].burst])
-      continue;
     arrival = (read_lines[i].last_slot + timing.rl + 1) / 2 + 3;
     if (arrival - longint'(read_lines[i].burst.t_request) - 2 > delay) begin
       delay = int'(arrival - longint'(read_lines[i].burst.t_request) - 2);
@@ -323,6 +316,158 @@ task aged_first_command(tb_line_request request, longint entry, string what, bit
               first_cycle,
               first_cycle - bound
               ));
+endtask
+
+// The entry cycle E is not seen at the ports. It is estimated as the earliest cycle that they
+// allow: 2 cycles after the AR handshake of a read line and 1 after the W handshake of a write
+// beat, with one request a cycle on each path. The estimate holds while the schedulers take
+// every request at once.
+function void estimate_entries(ref tb_line_request all[$]);
+  longint read_path;
+  longint write_path;
+  read_path  = -1;
+  write_path = -1;
+  all.sort with (item.sequence_number);
+  foreach (all[i]) begin
+    longint entry;
+    if (all[i].is_write) begin
+      if (all[i].beat >= all[i].burst.w_cycles.size()) begin
+        fail_check($sformatf(
+                   "write line %h: no W handshake recorded for beat %0d", all[i].line, all[i].beat
+                   ));
+        continue;
+      end
+      entry = all[i].burst.w_cycles[all[i].beat] + 1;
+      if (entry <= write_path) entry = write_path + 1;
+      write_path = entry;
+    end else begin
+      entry = longint'(all[i].burst.t_request) + 2;
+      if (entry <= read_path) entry = read_path + 1;
+      read_path = entry;
+    end
+    all[i].entry_estimate = entry;
+  end
+endfunction
+
+// first column command of a request, the RMW read of a partial write in ECC mode
+function longint first_command_slot(tb_line_request request);
+  if (request.rmw_slot >= 0 && (request.first_slot < 0 || request.rmw_slot < request.first_slot))
+    return request.rmw_slot;
+  return request.first_slot;
+endfunction
+
+// The age cap bound L on every request that the monitor followed. The count starts at the later
+// of cycle E + AGE_CAP and the last column command of every request of the PC that may have
+// entered before it, and each refresh on the way adds U as in aged_first_command. Forwarded
+// reads are not requests and are left out.
+task check_age_caps(string what, bit per_bank);
+  tb_line_request all[$];
+  int checked;
+  int aged_waits;
+  int late;
+  longint worst;
+  checked = 0;
+  aged_waits = 0;
+  late = 0;
+  worst = -1000000;
+  for (int pc = 0; pc < NUM_PC; pc++)
+    foreach (order.requests[pc][i]) all.push_back(order.requests[pc][i]);
+  estimate_entries(all);
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    tb_line_request by_entry[$];
+    longint done_ahead[$];
+    longint running;
+    foreach (order.requests[pc][i])
+    if (!order.requests[pc][i].forwarded) by_entry.push_back(order.requests[pc][i]);
+    by_entry.sort with (item.entry_estimate);
+
+    // latest last column command among the requests ahead in entry order
+    running = -1;
+    foreach (by_entry[i]) begin
+      done_ahead.push_back(running);
+      if (by_entry[i].last_slot / 2 > running) running = by_entry[i].last_slot / 2;
+    end
+
+    foreach (by_entry[i]) begin
+      tb_line_request request;
+      longint settled;
+      longint aged;
+      longint start;
+      longint first_cycle;
+      longint bound;
+      int refreshes;
+      int own_bank;
+      request = by_entry[i];
+      if (first_command_slot(request) < 0) begin
+        fail_check($sformatf(
+                   "%s: %s of line %h (request %0d) never issued",
+                   what,
+                   request.is_write ? "write" : "read",
+                   request.line,
+                   request.sequence_number
+                   ));
+        continue;
+      end
+
+      // requests that may have entered in the next cycle count as older too
+      settled = done_ahead[i];
+      for (
+          int k = i + 1;
+          k < by_entry.size() && by_entry[k].entry_estimate <= request.entry_estimate + 1;
+          k++
+      )
+      if (by_entry[k].last_slot / 2 > settled) settled = by_entry[k].last_slot / 2;
+
+      aged = request.entry_estimate + age_cap;
+      start = (settled > aged) ? settled : aged;
+      first_cycle = first_command_slot(request) / 2;
+      checked++;
+      if (first_cycle > aged) aged_waits++;
+      refreshes = 0;
+      own_bank  = 0;
+      foreach (refresh_slots[pc][k]) begin
+        int held;
+        held = (refresh_banks[pc][k] < 0) ? timing.trfc :
+            ((refresh_banks[pc][k] == request.location.bank) ? timing.trfcsb : timing.trrefd);
+        if (refresh_slots[pc][k] < 2 * (start - (held + 1) / 2) ||
+            refresh_slots[pc][k] > first_command_slot(
+                request
+            ))
+          continue;
+        if (refresh_banks[pc][k] == request.location.bank) own_bank++;
+        else refreshes++;
+      end
+      bound = start + age_cap_bound(request.is_write) +
+          (refreshes * refresh_close_bound(per_bank) +
+           own_bank * (refresh_close_bound(per_bank) - timing.trrefd + timing.trfcsb) + 1) / 2;
+      if (first_cycle - bound > worst) worst = first_cycle - bound;
+      if (first_cycle > bound) begin
+        late++;
+        if (late <= 4)
+          $display(
+              "%s: %s of line %h PC%0d bank %0d, entry about %0d, aged %0d, older requests done %0d, first column command %0d, %0d refreshes and %0d to its bank, bound %0d",
+              what,
+              request.is_write ? "write" : "read",
+              request.line,
+              pc,
+              request.location.bank,
+              request.entry_estimate,
+              aged,
+              settled,
+              first_cycle,
+              refreshes,
+              own_bank,
+              bound
+          );
+      end
+    end
+  end
+  $display(
+      "%s: age cap bound checked on %0d requests, %0d issued after they were aged, worst margin %0d cycles, %0d late",
+      what, checked, aged_waits, -worst, late);
+  expect_true(checked > 0 && aged_waits > 0, $sformatf(
+              "%s: no request waited past its age cap, so the bound was not exercised", what));
+  expect_true(late == 0, $sformatf("%s: %0d requests past the age cap bound", what, late));
 endtask
 
 // the line request of a burst that has just been accepted
@@ -876,28 +1021,18 @@ endtask
 // Stress aimed at the review cases, settings drawn from the seed: a small age cap, low
 // watermarks, ECC on, full writes and reads to half of the lines of three rows in two banks of
 // each PC, partial writes to the other half, refresh pull-ins in either refresh mode and TEMP
-// changes. Pending write lines stay below the queue depth, so the schedulers take every request
-// at once as the response-time bound assumes, and every response is timed against it.
-function bit read_lines_free(tb_burst burst);
+// changes. A third of the reads go to a line that a pending read holds, so that reads share
+// lines with forwarded reads. Pending write lines stay below the queue depth, so the schedulers
+// take every request at once as the response-time bound assumes. Every response is timed
+// against that bound and every request against the age cap bound.
+function bit line_held(longint unsigned line);
   foreach (ar_queue[k]) begin
-    for (int beat = 0; beat <= burst.len; beat++) begin
-      for (int other = 0; other <= ar_queue[k].len; other++)
-      if (longint'(ar_queue[k].beat_address(
-              other
-          )) >> LINE_OFFSET_WIDTH == longint'(burst.beat_address(
-              beat
-          )) >> LINE_OFFSET_WIDTH)
-        return 1'b0;
-    end
+    for (int other = 0; other <= ar_queue[k].len; other++)
+    if (longint'(ar_queue[k].beat_address(other)) >> LINE_OFFSET_WIDTH == line) return 1'b1;
   end
-  for (int beat = 0; beat <= burst.len; beat++) begin
-    longint unsigned line;
-    line = longint'(burst.beat_address(beat)) >> LINE_OFFSET_WIDTH;
-    for (int pc = 0; pc < NUM_PC; pc++) begin
-      foreach (order.reads[pc][i]) if (order.reads[pc][i].line == line) return 1'b0;
-    end
-  end
-  return 1'b1;
+  for (int pc = 0; pc < NUM_PC; pc++)
+  foreach (order.reads[pc][i]) if (order.reads[pc][i].line == line) return 1'b1;
+  return 1'b0;
 endfunction
 
 function longint unsigned stress_line(int banks[2], bit pc, int bank_index, int row, int col);
@@ -907,6 +1042,7 @@ endfunction
 task test_review_stress();
   int banks[2];
   int operations;
+  int shared_reads;
   longint unsigned temp_changes;
   default_settings();
   ecc_mode = 1'b1;
@@ -944,7 +1080,8 @@ task test_review_stress();
   start_response_watch();
 
   temp_changes = 0;
-  operations   = 3000;
+  shared_reads = 0;
+  operations   = 2000;
   for (int i = 0; i < operations; i++) begin
     int kind;
     bit pc;
@@ -957,26 +1094,47 @@ task test_review_stress();
     b = $urandom_range(0, 1);
     row = $urandom_range(0, 2);
     if (kind < 40) begin
-      // a burst of up to four lines alternates PCs, so it ends at most two columns further
-      col = $urandom_range(0, 5);
-      // Reads are full lines, and none goes to a line that a pending read holds. A forwarded
-      // read stays with the order monitor until its burst completes, and a younger read of its
-      // line would be counted against it.
-      burst = make_burst(
-          1'b0,
-          $urandom_range(
-              0, 7
-          ),
-          stress_line(
-              banks, pc, b, row, col
-          ),
-          $urandom_range(
-              0, 3
-          ),
-          6,
-          BURST_INCR
-      );
-      if (read_lines_free(burst)) send_read(burst);
+      tb_line_request pending[$];
+      for (int p = 0; p < NUM_PC; p++)
+      foreach (order.reads[p][k]) pending.push_back(order.reads[p][k]);
+      if (kind < 13 && pending.size() != 0) begin
+        // a line that a pending read holds
+        burst = make_burst(
+            1'b0,
+            $urandom_range(
+                0, 7
+            ),
+            pending[$urandom_range(
+                0, pending.size()-1
+            )].line << LINE_OFFSET_WIDTH,
+            0,
+            6,
+            BURST_INCR
+        );
+      end else begin
+        // a burst of up to four lines alternates PCs, so it ends at most two columns further
+        col = $urandom_range(0, 5);
+        burst = make_burst(
+            1'b0,
+            $urandom_range(
+                0, 7
+            ),
+            stress_line(
+                banks, pc, b, row, col
+            ),
+            $urandom_range(
+                0, 3
+            ),
+            6,
+            BURST_INCR
+        );
+      end
+      for (int beat = 0; beat <= burst.len; beat++)
+      if (line_held(longint'(burst.beat_address(beat)) >> LINE_OFFSET_WIDTH)) begin
+        shared_reads++;
+        break;
+      end
+      send_read(burst);
     end else if (kind < 65) begin
       col = $urandom_range(0, 7);
       send_write(make_burst(
@@ -1013,9 +1171,10 @@ task test_review_stress();
       temp_changes++;
     end
 
-    // the write queues never fill, so each request is taken when it is offered
+    // the queues never fill, so each request is taken when it is offered
     while (ar_queue.size() > 4 || order.writes[0].size() + order.writes[1].size() + 4 * aw_queue.size()
-           > queue_depth - 8)
+           > queue_depth - 8 || order.reads[0].size() + 4 * ar_queue.size() > queue_depth - 8 ||
+           order.reads[1].size() + 4 * ar_queue.size() > queue_depth - 8)
     @(posedge vif.clk);
     repeat ($urandom_range(0, 2)) @(posedge vif.clk);
   end
@@ -1029,10 +1188,17 @@ task test_review_stress();
         send_read(make_burst(1'b0, 9, stress_line(banks, 1'(pc), b, row, 8), 7, 6, BURST_INCR));
   wait_idle(20000, "stress read back");
   check_response_times("stress");
+  check_age_caps("stress", refresh_per_bank);
   $display(
-      "stress: %0d reads and %0d writes, %0d TEMP changes, %0d and %0d refreshes, debt reached %0d and %0d",
-      model.reads_done, model.writes_done, temp_changes, rules.refresh_commands[0],
-      rules.refresh_commands[1], rules.max_debt_seen[0], rules.max_debt_seen[1]);
+      "stress: %0d operations, %0d reads and %0d writes, %0d reads to a line a pending read held, %0d forwarded, %0d RDs moved from a forwarded read to a younger one, %0d TEMP changes, %0d and %0d refreshes, debt reached %0d and %0d",
+      operations, model.reads_done, model.writes_done, shared_reads, order.forwarded,
+      order.charges_moved, temp_changes, rules.refresh_commands[0], rules.refresh_commands[1],
+      rules.max_debt_seen[0], rules.max_debt_seen[1]);
+  expect_true(shared_reads > 0, "stress: no read went to a line that a pending read held");
+  expect_true(order.reads_unexplained == 0, $sformatf(
+              "stress: %0d reads whose column commands the monitor could not account for",
+              order.reads_unexplained
+              ));
   expect_true(rules.refresh_commands[0] > 0 && rules.refresh_commands[1] > 0,
               "no refresh during the stress run");
   check_device_image();
