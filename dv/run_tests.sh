@@ -80,9 +80,13 @@ while read -r verdict tag rest; do
   case $verdict in
     PASS) passed=$((passed + 1)) ;;
     FAIL)
-      if [ -f "$known" ] && grep -q "^$name " "$known"; then
+      # a known issue names a whole test or one run by its tag
+      reason=""
+      [ -f "$known" ] && reason=$(awk -v name="$name" -v tag="$tag" \
+        '$1 == name || $1 == tag { $1 = ""; print substr($0, 2); exit }' "$known")
+      if [ -n "$reason" ]; then
         known_failed=$((known_failed + 1))
-        echo "known issue: $tag: $(grep "^$name " "$known" | cut -d' ' -f2-)"
+        echo "known issue: $tag: $reason"
       else
         failed=$((failed + 1))
       fi
