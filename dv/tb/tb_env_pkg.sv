@@ -24,8 +24,8 @@ package tb_env_pkg;
     `include "tb_targets.svh"
     `include "tb_tests_stream.svh"
     `include "tb_tests_cover.svh"
-    `include "tb_tests_review.svh"
-    `include "tb_tests_review2.svh"
+    `include "tb_tests_bounds.svh"
+    `include "tb_tests_refresh_sched.svh"
   endclass
 
   tb_env env = new();

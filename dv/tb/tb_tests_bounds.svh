@@ -1,4 +1,4 @@
-// review cases DR-19 to DR-25 and a stress run aimed at them
+// response-time and age cap bounds, review cases DR-19 to DR-26, the stress run and the SRE wait
 
 // response time of the AXI port
 typedef struct {

@@ -1,4 +1,4 @@
-// review cases DR-27 to DR-31
+// refresh against the scheduler: the review cases DR-27 to DR-31
 
 // requests of a pseudo-channel to one bank still waiting for their first column command
 function int waiting_in_bank(int pc, int bank);
