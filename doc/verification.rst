@@ -9,7 +9,8 @@ every command against the timing rules and every response against a reference
 model. The tests are listed in ``dv/tests.txt`` and run in the simulator by
 ``make test``. Each test prints ``TEST PASSED`` when every check passed and at
 least one check ran. A test that fails for a known reason is listed in
-``dv/known_issues.txt``.
+``dv/known_issues.txt``, either by its name or, for one run, by the run's tag
+(test, seed and build parameters joined by dots).
 
 Each line of ``dv/tests.txt`` gives a test, a seed and the build parameters,
 and ``make test`` runs the lines ``JOBS`` at a time. The simulator builds each
@@ -115,6 +116,86 @@ pull in to ``PULL_IN`` (15) before each round, and PC0 then runs row misses with
 no refresh due while PC1 refreshes. The placement of commands within a cycle is
 free, so these two tests report how many such cycles they made, and only the
 coverage run checks that the point is hit.
+
+Review cases and bounds
+-----------------------
+
+The tests named ``test_drNN`` rebuild the failing cases of the design review,
+one row each, and ``test_review_stress`` mixes their traffic at random. These
+tests check the bounds of the interface specification from the ports.
+
+======================  ============================================  ==============================================
+test                    stimulus                                      checks
+======================  ============================================  ==============================================
+test_review_stress      2,000 operations per seed, with the settings  the response-time bound on every read burst
+                        drawn from the seed: ECC on, AGE_CAP 16 to    and every write burst, the age cap bound L on
+                        64, low watermarks, any page policy, either   every request, the device contents and the
+                        refresh mode and TEMP changes. Full-line      refresh debt, and that some reads went to a
+                        reads and writes, partial writes and narrow   line that a pending read held
+                        write bursts go to three rows of two banks
+                        of each pseudo-channel, and a third of the
+                        reads go to a line that a pending read holds
+test_dr31_refsb_round   per-bank refresh, tRFCSB 1023 (the largest    the REFSB banks b, c, b in a row on PC0, the
+                        value of its field), ``POSTPONE`` 1,          debt never past ``POSTPONE``, and every whole
+                        ``PULL_IN`` 0. Banks b and c are opened       round of REFSBs refreshing each bank once
+                        first, so they are owed last in the round,
+                        and then every other bank gets a read, so
+                        that b is the only closed free bank at the
+                        first pick of the next round
+======================  ============================================  ==============================================
+
+The stress test runs on eight seeds in ``dv/tests.txt``: seeds 1 to 4 on the
+default build, and one seed each with ``NUM_BANKS`` 8 and 32 and with
+``QUEUE_DEPTH`` 16 and 64. The stimulus keeps the pending read and write lines
+of each pseudo-channel below ``QUEUE_DEPTH`` - 8, so that the schedulers take
+every request when it is offered, as both bounds assume.
+
+The response-time bound is that of the AXI port: the last R beat within
+13 + D + 4n cycles of the AR handshake and the B within 6 + 4n cycles of the
+last W handshake. D is measured as the longest time from two cycles after an
+AR handshake to the arrival of one of its lines, which is taken as three cycles
+after the PHY cycle of the line's last read data.
+
+The age cap bound needs the entry cycle E, which the ports do not show. It is
+estimated as the earliest cycle they allow, two cycles after the AR handshake
+of a read line and one cycle after the W handshake of a write beat, with one
+request a cycle on each path. The count starts at the later of E + ``AGE_CAP``
+and the last column command of every request of the pseudo-channel that may
+have entered before, where a request estimated to enter one cycle later also
+counts. Each REF or REFSB carried from half its hold time before that cycle to
+the first column command adds U, and a REFSB to the request's own bank adds
+U - tRREFD + tRFCSB. The first column command of a partial write in ECC mode is
+its RMW read. Forwarded reads are not requests and are left out.
+
+The order monitor charges the RDs of a line to its reads in order. A read that
+is forwarded takes no RD, and whether it was forwarded shows only when its
+burst completes. At that point a read with no RD that could not have been
+forwarded, or one that returned before the data of its RD could reach the PHY,
+takes the RDs of the nearest older read of its line that could have been
+forwarded. That read is counted as forwarded, and the RDs between them move one
+read younger. A read could have been forwarded when a write of its line, full
+for the atoms it needs, had not issued its last WR by the read's AR handshake.
+Where two reads qualify, the one whose write had its W handshake by the cycle
+after the read's AR handshake is taken. A read that none of these rules
+explains fails the stress test.
+
+Both bound checks were run once on seed 1 with the bounds tightened in a copy of
+the testbench, the age cap bound by 40 cycles and the read response bound by
+200 cycles. Each then failed, on 2 requests and on 4 bursts.
+
+Run alone with ``dv/run_tests.sh`` and 2 jobs, the eight stress runs took 342 s,
+each from 46 s (``QUEUE_DEPTH`` 16) to 107 s (``NUM_BANKS`` 32). In one run of
+``make test`` with ``JOBS=2`` on a heavily loaded machine they took 61 s to
+129 s each, and the target took 2,576 s for 114 runs.
+
+Two runs fail on the current RTL and are listed in ``dv/known_issues.txt``.
+``test_dr31_refsb_round`` builds the round b, c, b, and the second REFSB to b
+waits tRFCSB after the first, so the debt of PC0 reaches 4 against a
+``POSTPONE`` of 1. The stress run with seed 8 and ``QUEUE_DEPTH`` 64 finds 28
+requests past the age cap bound, the worst by 196 cycles. In one of them a read
+of bank 6, aged and the oldest request of its pseudo-channel from cycle 4104,
+issues in cycle 4330 against a bound of 4187, while six younger writes to two
+other rows of its bank issue first.
 
 Line and branch coverage
 ------------------------
