@@ -297,6 +297,7 @@ task run_test(string name);
     "test_pd_idle_max": test_pd_idle_max();
     "test_timing_unusual_orders": test_timing_unusual_orders();
     "test_sr_request_during_refresh": test_sr_request_during_refresh();
+    "test_dr31_refsb_round": test_dr31_refsb_round();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");
