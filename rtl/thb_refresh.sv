@@ -6,7 +6,7 @@ module thb_refresh
     input  logic                                              clk,
     input  logic                                              rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // only the refresh, power, close, tRP and tREFI fields are read here
+    // only the refresh, power, close, tRP, tRFCSB and tREFI fields are read here
     input  thb_rcfg_t                                         rcfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                              init_done,
@@ -206,6 +206,7 @@ module thb_refresh
         .limit             (limit),
         .pull_in           (pull_in),
         .tccd              (rcfg.timing.tccd),
+        .trfcsb            (rcfg.timing.trfcsb),
         .ready_after_close (ready_after_close),
         .ready_after_settle(ready_after_settle),
         .bank_open         (bank_open[pc]),

@@ -5,37 +5,38 @@ module thb_refresh_pc
     parameter int unsigned INTERVAL_WIDTH = REFI_WIDTH + 2,
     parameter int unsigned READY_WIDTH = TIMING_WIDTH + 2
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              run,
-    input  logic                              clear,
-    input  logic                              restart,
-    input  logic                              allow,
-    input  logic                              flush,
-    input  logic                              pull_enable,
-    input  logic         [INTERVAL_WIDTH-1:0] interval,
-    input  logic                              per_bank,
-    input  logic signed  [    DEBT_WIDTH-1:0] limit,
-    input  logic signed  [    DEBT_WIDTH-1:0] pull_in,
-    input  logic         [  TIMING_WIDTH-1:0] tccd,
-    input  logic         [   READY_WIDTH-1:0] ready_after_close,
-    input  logic         [   READY_WIDTH-1:0] ready_after_settle,
-    input  logic         [     NUM_BANKS-1:0] bank_open,
-    input  logic         [     NUM_BANKS-1:0] bank_queued,
-    input  logic                              sched_idle,
-    output logic                              next_valid,
-    output thb_row_cmd_e                      next_cmd,
-    output logic         [MAX_BANK_WIDTH-1:0] next_bank,
-    input  logic                              issued,
-    output logic         [     NUM_BANKS-1:0] block,
-    output logic                              busy,
-    output logic                              withdraw,
-    output logic                              want,
-    output logic                              due,
-    output logic                              due_next,
-    output logic                              urgent,
-    output logic                              act_hold,
-    output logic signed  [    DEBT_WIDTH-1:0] debt
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 run,
+    input  logic                                 clear,
+    input  logic                                 restart,
+    input  logic                                 allow,
+    input  logic                                 flush,
+    input  logic                                 pull_enable,
+    input  logic         [   INTERVAL_WIDTH-1:0] interval,
+    input  logic                                 per_bank,
+    input  logic signed  [       DEBT_WIDTH-1:0] limit,
+    input  logic signed  [       DEBT_WIDTH-1:0] pull_in,
+    input  logic         [     TIMING_WIDTH-1:0] tccd,
+    input  logic         [LONG_TIMING_WIDTH-1:0] trfcsb,
+    input  logic         [      READY_WIDTH-1:0] ready_after_close,
+    input  logic         [      READY_WIDTH-1:0] ready_after_settle,
+    input  logic         [        NUM_BANKS-1:0] bank_open,
+    input  logic         [        NUM_BANKS-1:0] bank_queued,
+    input  logic                                 sched_idle,
+    output logic                                 next_valid,
+    output thb_row_cmd_e                         next_cmd,
+    output logic         [   MAX_BANK_WIDTH-1:0] next_bank,
+    input  logic                                 issued,
+    output logic         [        NUM_BANKS-1:0] block,
+    output logic                                 busy,
+    output logic                                 withdraw,
+    output logic                                 want,
+    output logic                                 due,
+    output logic                                 due_next,
+    output logic                                 urgent,
+    output logic                                 act_hold,
+    output logic signed  [       DEBT_WIDTH-1:0] debt
 );
 
   localparam int unsigned BANK_WIDTH = $clog2(NUM_BANKS);
@@ -44,6 +45,7 @@ module thb_refresh_pc
   localparam int unsigned RECENCY_WIDTH = 4;
   localparam int unsigned RECENCY_STEP_WIDTH = 3;
   localparam int unsigned LEVELS = BANK_WIDTH;
+  localparam int unsigned RECENT_WIDTH = LONG_TIMING_WIDTH - 1;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -55,44 +57,49 @@ module thb_refresh_pc
   typedef logic [RECENCY_WIDTH-1:0] age_t;
   typedef logic [BANK_WIDTH-1:0] bank_t;
 
-  state_e                                state;
-  logic         [    INTERVAL_WIDTH-1:0] count;
-  logic                                  tick;
-  logic         [    INTERVAL_WIDTH-1:0] count_next;
-  logic                                  refreshed;
-  logic                                  per_bank_q;
-  bank_t                                 target;
-  logic         [         NUM_BANKS-1:0] round_done;
-  logic         [         NUM_BANKS-1:0] last_refreshed;
-  logic         [         NUM_BANKS-1:0] pending_banks;
-  logic         [         NUM_BANKS-1:0] closed_pending;
-  logic         [         NUM_BANKS-1:0] free_banks;
-  logic         [         NUM_BANKS-1:0] free_closed;
-  logic         [         NUM_BANKS-1:0] choice_banks;
-  bank_t                                 closed_pick;
-  bank_t                                 any_pick;
-  bank_t                                 recent_pick;
-  logic                                  closed_found;
-  logic                                  free_found;
-  logic                                  free_closed_found;
-  logic         [RECENCY_STEP_WIDTH-1:0] age_step;
-  age_t         [         NUM_BANKS-1:0] age;
-  logic                                  targets_idle;
-  bank_t                                 start_target;
-  logic                                  targets_closed;
-  logic                                  pull_ok;
-  logic                                  start;
-  logic         [      SETTLE_WIDTH-1:0] settle;
-  logic         [       READY_WIDTH-1:0] ready_wait;
-  logic                                  hold_next;
-  logic                                  target_open;
-  logic                                  req_valid;
-  thb_row_cmd_e                          req_cmd;
-  logic         [    MAX_BANK_WIDTH-1:0] req_bank;
-  logic                                  request_waiting;
-  logic         [     REQUEST_WIDTH-1:0] request_prev;
-  logic                                  raise;
-  logic                                  lower;
+  state_e                                                  state;
+  logic         [    INTERVAL_WIDTH-1:0]                   count;
+  logic                                                    tick;
+  logic         [    INTERVAL_WIDTH-1:0]                   count_next;
+  logic                                                    refreshed;
+  logic                                                    per_bank_q;
+  bank_t                                                   target;
+  logic         [         NUM_BANKS-1:0]                   round_done;
+  logic         [         NUM_BANKS-1:0]                   last_refreshed;
+  logic         [         NUM_BANKS-1:0]                   recent;
+  logic         [         NUM_BANKS-1:0][RECENT_WIDTH-1:0] recent_wait;
+  logic                                                    pending_found;
+  logic                                                    target_found;
+  logic         [         NUM_BANKS-1:0]                   pending_banks;
+  logic         [         NUM_BANKS-1:0]                   closed_pending;
+  logic         [         NUM_BANKS-1:0]                   free_banks;
+  logic         [         NUM_BANKS-1:0]                   free_closed;
+  logic         [         NUM_BANKS-1:0]                   choice_banks;
+  bank_t                                                   closed_pick;
+  bank_t                                                   any_pick;
+  bank_t                                                   recent_pick;
+  logic                                                    closed_found;
+  logic                                                    free_found;
+  logic                                                    free_closed_found;
+  logic         [RECENCY_STEP_WIDTH-1:0]                   age_step;
+  age_t         [         NUM_BANKS-1:0]                   age;
+  logic                                                    targets_idle;
+  bank_t                                                   start_target;
+  logic                                                    targets_closed;
+  logic                                                    pull_ok;
+  logic                                                    start;
+  logic         [      SETTLE_WIDTH-1:0]                   settle;
+  logic         [       READY_WIDTH-1:0]                   ready_wait;
+  logic                                                    hold_next;
+  logic                                                    target_open;
+  logic                                                    req_valid;
+  thb_row_cmd_e                                            req_cmd;
+  logic         [    MAX_BANK_WIDTH-1:0]                   req_bank;
+  logic                                                    request_waiting;
+  logic         [     REQUEST_WIDTH-1:0]                   request_prev;
+  logic                                                    raise;
+  logic         [         NUM_BANKS-1:0]                   recent_counting;
+  logic                                                    lower;
 
   // interval timer
   assign count_next = count + INTERVAL_WIDTH'(NUM_SLOTS);
@@ -146,10 +153,34 @@ module thb_refresh_pc
     end
   end
 
+  // Cycles left until a REFSB to the bank is legal again in either slot. The flag is kept in its
+  // own flop so that the round pick reads one register per bank.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_wait <= '0;
+      recent <= '0;
+    end else if (restart) begin
+      recent_wait <= '0;
+      recent <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (refreshed && per_bank_q && target == bank_t'(bank)) begin
+          recent_wait[bank] <= RECENT_WIDTH'(trfcsb >> 1);
+          recent[bank] <= 1'b1;
+        end else if (recent_wait[bank] != '0) begin
+          recent_wait[bank] <= recent_wait[bank] - 1'b1;
+          recent[bank] <= recent_wait[bank] > RECENT_WIDTH'(1);
+        end
+      end
+    end
+  end
+
   // per-bank round
-  // The bank refreshed last stays out of the first pick of a new round, so that two REFSBs in a row
-  // never meet tRFCSB, which the urgency bound does not cover.
-  assign pending_banks  = ~round_done & ~last_refreshed;
+  // Neither the bank refreshed last nor a bank still inside its tRFCSB is picked, so no REFSB waits
+  // for tRFCSB, which the urgency bound does not cover. With no such bank owed the REFSB waits.
+  assign pending_banks  = ~round_done & ~last_refreshed & ~recent;
+  assign pending_found  = pending_banks != '0;
+  assign target_found   = !per_bank || pending_found;
   assign closed_pending = pending_banks & ~bank_open;
   assign free_banks     = pending_banks & ~bank_queued;
   assign free_closed    = free_banks & ~bank_open;
@@ -218,7 +249,7 @@ module thb_refresh_pc
   // start condition
   always_comb begin
     want = 1'b0;
-    if (state == ST_IDLE && run) begin
+    if (state == ST_IDLE && run && target_found) begin
       if (flush) begin
         want = due;
       end else begin
@@ -379,6 +410,10 @@ module thb_refresh_pc
     end
   end
 
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_recent
+    assign recent_counting[bank] = recent_wait[bank] != '0;
+  end
+
   assign raise = tick && !refreshed && !clear;
   assign lower = refreshed && !tick && !clear;
 
@@ -410,6 +445,15 @@ module thb_refresh_pc
   refresh_once_per_round :
   assert property (@(posedge clk) disable iff (!rst_n)
       refreshed && per_bank_q |-> !round_done[target] && !last_refreshed[target]);
+
+  per_bank_start_after_rfcsb :
+  assert property (@(posedge clk) disable iff (!rst_n) start && per_bank |-> !recent[start_target]);
+
+  target_outside_rfcsb :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && per_bank_q |-> !recent[target]);
+
+  recent_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) recent == recent_counting);
 
   pull_in_closes_no_bank :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_CLOSE && issued |-> debt > 0);
