@@ -1,30 +1,48 @@
-# Formal size: 4 banks, tRAS, tCCD, tRTP, WL, tWR, tRP, tRFC and tRREFD of 2 slots, TREFI of 32
-# slots in all-bank mode and 128 in per-bank mode, TEMP rates of 0.25, 0.5 and 1, so refresh
-# intervals of 32, 64 and 128 slots, POSTPONE of 1 or 2, PULL_IN of 0 or 1, PD_IDLE and SR_IDLE
-# of 0 to 3. The locked registers and REF_EN are held, TEMP and the live registers are free.
-# Scheduler ACTs are free in every cycle unless the unit's ACT hold stops them, and a REFSB is
-# granted only at tRREFD from the last ACT of its pseudo-channel, so ACTs in every cycle stand
-# for ACTs spaced closer than tRREFD.
+# Formal size: 4 banks. The timing registers are free within the register rules at a narrowed
+# range: tRAS, tCCD, tRTP, WL, tWR, tRP, tRFC and tRREFD of 2 or 3 slots, TREFI and tRFCSB
+# free, POSTPONE of 1 to 8, PULL_IN of 0 to 15, PD_IDLE and SR_IDLE of 0 to 3. Every TEMP_RATE
+# code is free and held, and gives an interval at or above a held floor that is larger than U.
+# In per-bank mode tRFCSB + 2 is at most (NUM_BANKS - 1) times the floor. The locked registers
+# and REF_EN are held, TEMP and the other live registers are free. Scheduler ACTs are free
+# in every cycle unless the unit's ACT hold stops them. A REFSB is granted only at tRREFD from
+# the last ACT or REFSB of its pseudo-channel and at tRFCSB from the last REFSB to its bank.
 #
-# The debt limits and the per-bank round are proved by k-induction at k = 20 cycles. At formal
-# size U is 31 slots, so 20 cycles hold the tick that makes a unit urgent and the refresh that
-# must follow within U, and the invariants of the harness carry the rest.
+# The debt limits and the per-bank round are proved by k-induction at k = 23 cycles. U is at
+# most 37 slots, so 23 cycles hold the tick that makes a unit urgent and the refresh that must
+# follow within U, and the invariants of the harness carry the rest, the REFSB history among
+# them. debt_bmc checks the debt limits and the round alone from reset, for a search on a
+# changed round rule.
 [tasks]
 prove default
 cover default
+prove_free
+debt_bmc
 
 [options]
 prove: mode prove
 prove: depth 20
+prove_free: mode prove
+prove_free: depth 23
 cover: mode cover
 cover: depth 20
-timeout 300
+debt_bmc: mode bmc
+debt_bmc: depth 110
+prove: timeout 600
+prove_free: timeout 1200
+cover: timeout 300
+debt_bmc: timeout 3000
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+prove_free: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+debt_bmc: abc bmc3
 
 [script]
-read_slang --top thb_refresh_formal thb_pkg.sv thb_refresh_pc.sv thb_refresh_power.sv thb_refresh.sv thb_refresh_formal_unit.sv thb_refresh_formal.sv
+prove: read_slang -D REFERENCE_SIZE --top thb_refresh_formal thb_pkg.sv thb_refresh_pc.sv thb_refresh_power.sv thb_refresh.sv thb_refresh_formal_unit.sv thb_refresh_formal.sv
+cover: read_slang -D REFERENCE_SIZE --top thb_refresh_formal thb_pkg.sv thb_refresh_pc.sv thb_refresh_power.sv thb_refresh.sv thb_refresh_formal_unit.sv thb_refresh_formal.sv
+prove_free: read_slang --top thb_refresh_formal thb_pkg.sv thb_refresh_pc.sv thb_refresh_power.sv thb_refresh.sv thb_refresh_formal_unit.sv thb_refresh_formal.sv
+debt_bmc: read_slang -D DEBT_ONLY -D BUG_SEARCH --top thb_refresh_formal thb_pkg.sv thb_refresh_pc.sv thb_refresh_power.sv thb_refresh.sv thb_refresh_formal_unit.sv thb_refresh_formal.sv
 prep -top thb_refresh_formal
 
 [files]
