@@ -418,6 +418,77 @@ module thb_refresh_pc
   assign lower = refreshed && !tick && !clear;
 
 `ifndef SYNTHESIS
+  // REFSB history, checked as in the formal harness: ticks since each bank's REFSB and the
+  // shortest interval seen since init
+  localparam int unsigned TICK_COUNT_WIDTH = BANK_WIDTH + 1;
+  localparam int unsigned SPAN_WIDTH = INTERVAL_WIDTH + TICK_COUNT_WIDTH + 1;
+
+  logic [NUM_BANKS-1:0][TICK_COUNT_WIDTH-1:0] ticks_since;
+  logic [INTERVAL_WIDTH-1:0] interval_low;
+  logic [NUM_BANKS-1:0] history_wrong;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ticks_since  <= '1;
+      interval_low <= '1;
+    end else begin
+      if (restart) begin
+        interval_low <= '1;
+      end else if (interval < interval_low) begin
+        interval_low <= interval;
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (refreshed && per_bank_q && target == bank_t'(bank)) begin
+          ticks_since[bank] <= TICK_COUNT_WIDTH'(tick);
+        end else if (tick && ticks_since[bank] != '1) begin
+          ticks_since[bank] <= ticks_since[bank] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      logic signed [DEBT_WIDTH+1:0] room;
+      logic [$clog2(NUM_BANKS+1)-1:0] later;
+      logic [SPAN_WIDTH-1:0] age_slots;
+      logic [SPAN_WIDTH-1:0] spacing;
+      later = '0;
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        if (recent[other] && recent_wait[other] >= recent_wait[bank]) begin
+          later = later + 1'b1;
+        end
+      end
+      room = (DEBT_WIDTH + 2)'(limit) - (DEBT_WIDTH + 2)'(later) +
+          (DEBT_WIDTH + 2)'(ticks_since[bank]);
+      age_slots = (SPAN_WIDTH'(trfcsb >> 1) + SPAN_WIDTH'(1) - SPAN_WIDTH'(recent_wait[bank])) << 1;
+      spacing = SPAN_WIDTH'(count);
+      if (ticks_since[bank] > 1) begin
+        spacing = spacing + SPAN_WIDTH'(ticks_since[bank] - 1'b1) * SPAN_WIDTH'(interval_low);
+      end
+      history_wrong[bank] = 1'b0;
+      if (recent[bank] && per_bank) begin
+        if ((DEBT_WIDTH + 2)'(debt) > room) begin
+          history_wrong[bank] = 1'b1;
+        end
+        if (ticks_since[bank] != '0 && age_slots < spacing) begin
+          history_wrong[bank] = 1'b1;
+        end
+        if (!round_done[bank] && !last_refreshed[bank]) begin
+          for (int other = 0; other < NUM_BANKS; other++) begin
+            if ((round_done[other] || last_refreshed[other]) &&
+                !(recent[other] && recent_wait[other] > recent_wait[bank])) begin
+              history_wrong[bank] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  refsb_history :
+  assert property (@(posedge clk) disable iff (!rst_n) run |-> history_wrong == '0);
+
   debt_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) raise |-> debt < limit);
 
@@ -445,6 +516,10 @@ module thb_refresh_pc
   refresh_once_per_round :
   assert property (@(posedge clk) disable iff (!rst_n)
       refreshed && per_bank_q |-> !round_done[target] && !last_refreshed[target]);
+
+  last_in_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      round_done != '0 |-> (last_refreshed & ~round_done) == '0);
 
   per_bank_start_after_rfcsb :
   assert property (@(posedge clk) disable iff (!rst_n) start && per_bank |-> !recent[start_target]);
