@@ -417,10 +417,31 @@ dropped before its settle wait of at least two cycles ends, so it never
 reaches the PRE or PREA state. The drop reads the scheduler's idle flag and
 the debt, both from flops, and feeds only the load of the candidate register.
 Due and urgent sequences are never dropped. The round of per-bank refreshes is
-cleared only while init is not done, so it runs on through self-refresh. The
-bank of the last REFSB is left out of the first pick of a new round. Two
-REFSBs to one bank in a row would be spaced by tRFCSB, which the urgency bound
-U does not contain, because its F term is tRREFD in per-bank mode.
+cleared only while init is not done, so it runs on through self-refresh.
+
+A REFSB to a bank that had its own REFSB less than tRFCSB earlier waits for
+tRFCSB, which the urgency bound U does not contain, because its F term is
+tRREFD in per-bank mode. The pick therefore leaves out the bank of the last
+REFSB and every bank still inside its tRFCSB. Each bank has a 9-bit counter,
+loaded with floor(tRFCSB/2) when its REFSB issues and counted down to zero,
+and a flag flop that is set with the load and cleared in the cycle in which
+the counter reaches zero. The flags enter the owed mask as a third input of
+the AND that already takes the round and the last bank, so the pick tree and
+its path to the target register keep their depth. When every owed bank is left
+out, the unit does not start. The start condition gains one term, the OR of the
+owed mask, which runs beside the existing OR of the free owed banks.
+
+The plan excluded only the bank of the last REFSB. That covers two REFSBs in a
+row to one bank but not a round that ends with REFSBs to b and c and starts
+the next round with b. At urgency, the debt rises by one per interval, so the
+second REFSB to b can follow the first by little more than one interval. With
+tRFCSB close to the largest value of its field the REFSB then waits past the
+next tick, and the debt passes ``POSTPONE``. A bank's tRFCSB can keep it out
+only while REFSBs to every bank have issued within tRFCSB, and the debt cannot
+then be urgent, because each REFSB lowered it by one and at most
+NUM_BANKS - 1 ticks fit in that time under the register rule of the interface
+specification (section Refresh). The counters and flags cost 10 flops per
+bank and pseudo-channel (320 flops at 16 banks).
 
 An urgent per-bank unit raises ``act_hold`` for its pseudo-channel once its
 REFSB is offered and the target bank's own rules allow it, and the top level
@@ -432,8 +453,8 @@ stands for the bank's own rules. It is loaded with ceil(tRP/2) - 1 cycles when
 the unit's PRE issues, and with ceil((Y + tRP)/2) - 1 cycles when the settle
 wait ends on a closed target, since an RDA or WRA issued before the block may
 still be waiting for its precharge. The hold can therefore start late, which
-the urgency bound absorbs, but never before the bank allows the REFSB, except
-after a REFSB to the same bank within tRFCSB. ``act_hold`` is a flop and clears
+the urgency bound absorbs, but never before the bank allows the REFSB, since
+the target is never inside its own tRFCSB. ``act_hold`` is a flop and clears
 in the cycle after the REFSB issues. The scheduler keeps its ACT candidate
 register while the hold is high, so the offer comes back unchanged. The only
 new logic on the ACT path is one AND gate on the candidate's valid bit.
@@ -448,6 +469,12 @@ due_under_load_on_idle_banks   a due sequence that is not urgent starts with the
 per_bank_start_on_free_bank    a per-bank start with a free owed bank takes one
 refresh_once_per_round         no REFSB goes to a bank already refreshed in the
                                round or to the bank of the previous REFSB
+per_bank_start_after_rfcsb     a per-bank start never takes a bank inside its
+                               tRFCSB
+target_outside_rfcsb           the target of a busy per-bank unit stays outside
+                               its tRFCSB
+recent_flag                    each bank's tRFCSB flag is high exactly while its
+                               counter is not zero
 pull_in_closes_no_bank         a PRE or PREA of a sequence issues only at a
                                positive debt
 withdrawn_pull_in_releases     a dropped sequence is idle with no block in the

@@ -10,7 +10,9 @@ the review of the exact age cap, the twelve staging lines, the withdrawn
 pull-ins, the bus turns and the response time, made after the RTL of those
 changes was built. Each was built as a directed test and run, and the row gives
 the outcome. Rows DR-27 to DR-30 come from a second review of the changed rules,
-made on the documents alone, and were handled in the same way.
+made on the documents alone, and were handled in the same way. Row DR-31 came
+from a review of the per-bank round against the register rules and was handled
+in the same way, with a proof task added.
 Test names are top-level tests of the testbench unless the row says otherwise.
 
 .. list-table::
@@ -446,3 +448,36 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        scheduler ACTs that only the hold stops, REFSBs at tRREFD from the last
        ACT, failing with the hold forced low), the assertion
        ``act_held_for_refresh``
+   * - DR-31
+     - Per-bank mode. A round ends with REFSBs to banks b and c, and the rule
+       that keeps the bank of the last REFSB out of the first pick of the next
+       round leaves b free to open it. At urgency the debt rises by one per
+       interval, so the second REFSB to b can follow the first by little more
+       than one interval, and it then waits for tRFCSB, which U does not
+       contain. With the reference tRFCSB of 136 slots the wait stays within
+       the next interval. With tRFCSB near the largest value of its field the
+       REFSB waits past the next tick and the debt passes ``POSTPONE``.
+     - data loss (refresh missed)
+     - Fixed in ``thb_refresh_pc``. A bank stays out of the pick until a
+       second REFSB to it is legal in either slot, counted by a 9-bit counter
+       per bank, and a unit with no owed bank outside its tRFCSB does not
+       start. The interface specification (section Refresh) states the rule
+       and adds the register rule tRFCSB + 2 <= (NUM_BANKS - 1) times the
+       shortest interval, under which an urgent REFSB always finds such a
+       bank. On the former RTL ``test_dr31_refsb_round`` (tRFCSB 1023) saw
+       REFSBs to bank 3 in cycle 1737, bank 13 in 1841 and bank 3 again in
+       2248, 511 cycles later, and the debt of PC0 reached 4 against
+       ``POSTPONE`` 1. A bounded proof from reset did not reach the case,
+       which needs about 100 cycles at formal size. With the fix the
+       round ending b (bank 3) and c (bank 13) started again at bank 11, b
+       followed 618 cycles after its previous REFSB, past its tRFCSB, and the
+       worst debt was 1 against ``POSTPONE`` 1. The test still fails its own
+       check that a b, c, b pattern occurs, which the rule now forbids, and is
+       listed as a known issue. Write and read streaming with per-bank refresh
+       stayed at 96.7% and 99.6%.
+     - ``test_dr31_refsb_round``, the assertions ``refsb_history``,
+       ``per_bank_start_after_rfcsb`` and ``target_outside_rfcsb`` in every
+       top-level test. The refresh-debt proof (``refresh_prove`` and
+       ``refresh_prove_free``, REFSBs granted only at tRFCSB from the last
+       REFSB to their bank) does not yet close its induction step, see the
+       formal verification manual, section Results.

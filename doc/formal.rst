@@ -31,7 +31,8 @@ Properties
    * - in per-bank mode every bank is refreshed once in each round
      - refresh
      - no REFSB goes to a bank already refreshed in the round of its
-       pseudo-channel, or to the bank of the previous REFSB
+       pseudo-channel, or to the bank of the previous REFSB, and no refresh
+       sequence is busy on a bank inside its tRFCSB
    * - every accepted request returns exactly once, to its own ID (at most once)
      - fe
      - a table of open bursts in AR and AW order: each R beat and B belongs to an
@@ -65,11 +66,17 @@ task                     unit and harness                                  mode 
                          places the picks that the engine allows
 ``timing_deep``          as ``timing_bmc``                                 bounded      10
 ``timing_prove``         as ``timing_bmc``, with the induction step        k-induction  10
-``refresh_prove``        ``thb_refresh``, free TEMP, idle flags, bank      k-induction  20
-                         state and queued banks, free scheduler ACTs
-                         that the ACT hold stops, maintenance grants
-                         within the urgency bound and REFSBs at tRREFD
-                         from the last ACT
+``refresh_prove``        ``thb_refresh``, free tRFCSB up to its register   k-induction  20
+                         rule, free TEMP, idle flags, bank state and
+                         queued banks, free scheduler ACTs that the
+                         ACT hold stops, maintenance grants within the
+                         urgency bound, REFSBs at tRREFD from the last
+                         ACT or REFSB and at tRFCSB from the last
+                         REFSB to their bank
+``refresh_prove_free``   as ``refresh_prove``, with every timing register  k-induction  23
+                         free within the register rules
+``refresh_debt_bmc``     as ``refresh_prove`` with one register set,       bounded      110
+                         the debt limits and the round only
 ``sched_bmc``            ``thb_sched`` of PC0, free requests on two rows   bounded      9
                          and two columns, free issue
 ``fe_bmc``               ``thb_axi_fe`` with 4-entry buffers, an AXI       bounded      12
@@ -82,10 +89,11 @@ task                     unit and harness                                  mode 
                          one write
 =======================  ================================================  ===========  =====
 
-Depths count cycles from the reset cycle. ``timing_deep``, ``timing_prove`` and
-``fe_bound_order`` are not default tasks (see `Limitations`_). The time limit
-of a task is 900 s in the timing job, 300 s in the refresh job and 600 s in the
-others, so the default tasks take at most 45 minutes on 2 cores. The bounded
+Depths count cycles from the reset cycle. ``timing_deep``, ``timing_prove``,
+``refresh_prove_free``, ``refresh_debt_bmc`` and ``fe_bound_order`` are not
+default tasks (see `Limitations`_). The time limit
+of a task is 900 s in the timing job, 600 s for ``refresh_prove``, 300 s for
+``refresh_cover``, 1,200 s for ``refresh_prove_free`` and 600 s in the others. The bounded
 front end tasks run in the ``abc bmc3`` engine, which reaches these depths
 several times faster than the SMT engine.
 
@@ -112,27 +120,48 @@ trace. The narrowing is also stated in each ``.sby`` file.
    * - RL, WL, tRCD, tRP, tRAS, tRC, tRRD, tCCD, tWTR, tRTW, tWR, tRTP, tRREFD,
        tXP, tCKE, tMRD
      - 2 to 4 slots
-     - 2 slots where used
-   * - tFAW, tRFC, tRFCSB, tXS
+     - 2 slots where used (2 or 3 in ``refresh_prove_free``)
+   * - tFAW, tRFC, tXS
      - 2 to 8 slots
-     - 2 slots where used
+     - 2 slots where used (2 or 3 in ``refresh_prove_free``)
+   * - tRFCSB
+     - 2 to 8 slots
+     - 2 to 94 slots, so tRFCSB + 2 up to 3 times the interval floor of 32
+       (2 to 1023 slots under the same rule in ``refresh_prove_free``)
    * - TREFI
      - not used
-     - 32 slots in all-bank mode, 128 in per-bank mode
+     - 32 slots in all-bank mode, 128 in per-bank mode (any value that keeps
+       every interval at or above the floor in ``refresh_prove_free``)
    * - TEMP_RATE
      - not used
-     - 0.25, 0.5 or 1 per code, so intervals of 32, 64 and 128 slots
+     - 0.25, 0.5 or 1 per code, so intervals of 32, 64 and 128 slots (any
+       value per code, held, in ``refresh_prove_free``)
    * - POSTPONE, PULL_IN
      - not used
-     - 1 or 2, 0 or 1
+     - 1 or 2, 0 or 1 (1 to 8, 0 to 15 in ``refresh_prove_free``)
    * - PD_IDLE, SR_IDLE
      - not used
      - 0 to 3
 
 The timing harness holds every register from an arbitrary value. The refresh
 harness holds the locked registers and REF_EN and leaves TEMP and the live
-registers free in every cycle, and it keeps the register rule that U stays
-below the shortest interval. The front end and scheduler harnesses hold all
+registers free in every cycle, except that ``refresh_prove_free`` also holds
+``TEMP_RATE``. It keeps both interval rules of the interface specification
+through a held interval floor: every interval that the TEMP table gives is at
+or above the floor, U is below it and, in per-bank mode, tRFCSB + 2 is at most
+NUM_BANKS - 1 = 3 times it. The floor
+stands for the shortest interval. The debt depends on the intervals only
+through their lower bound, so any table whose intervals lie above the floor is
+covered, and TEMP still moves the unit between them in every cycle.
+
+The narrowing keeps the relation that the DR-31 case needs: tRFCSB can reach
+its limit, which at 4 banks is three intervals, so a REFSB wait of tRFCSB can
+span the next two ticks at a round boundary. The b, c, b case needs three
+banks, so 4 banks hold it. The other timings set only U, the close wait and the
+spacing of REFSBs, and the harness derives the grant bounds from whatever
+values it draws, so the 2 or 3 slots leave out long close waits and a U close
+to the interval. Those rest on the same derivation at larger values, and on
+the simulation, which runs ``a_debt_limit`` at the full register values. The front end and scheduler harnesses hold all
 registers from an arbitrary value that meets the register rules.
 
 The front end harness is built with the buffer sizes of the package replaced
@@ -167,17 +196,33 @@ The engine selects each counter's option a cycle after the issue, from
 registered hits. The harness drives the engine through its ports only, so the
 timing tasks cover the registered hits and the late select of every counter.
 
-The refresh proof is a k-induction at k = 20 cycles. The debt of a unit rises
+The refresh proof is a k-induction at k = 20 cycles (23 in
+``refresh_prove_free``). The debt of a unit rises
 only at the tick of its interval counter, which restarts the counter, so an
 urgent unit has counted in its counter the slots since it became urgent. The
-harness checks that this count stays within U (31 slots at formal size) while
-the unit is urgent, which with U below the shortest interval gives the upper
+harness checks that this count stays within U (31 to 37 slots at formal size)
+while the unit is urgent, which with U below the shortest interval gives the upper
 limit. It also checks that a unit refreshes early only above ``-PULL_IN``,
 that the maintenance candidate belongs to the unit that owns it, that a
 close waits at most tCCD / 2 + 2 cycles and that the target of a busy per-bank
-unit is still owed in its round. With these invariants a window of 20
-cycles, which holds a tick and the U slots after it, closes the induction, and
-the proof covers every refresh round, not only the first.
+unit is still owed in its round. Before the tRFCSB rule of the round, these
+invariants and a window of 20 cycles, which holds a tick and the U slots after
+it, closed the induction, and the proof covered every refresh round, not only
+the first.
+
+A REFSB wait of tRFCSB spans several intervals, which no window of 23 cycles
+holds, so the harness keeps a history of each bank: the cycles since its last
+REFSB and the ticks of its pseudo-channel since then. For a bank inside its
+tRFCSB it checks that the debt is at most ``POSTPONE`` minus the REFSBs from
+that bank's own on plus those ticks, that the ticks after the first are spaced
+by at least the interval floor, and that every bank done in the round, and the
+bank of the last REFSB, was refreshed after any owed bank. If every owed bank
+were inside its tRFCSB, REFSBs to all four banks would have issued within it,
+which with the register rule leaves the debt below ``POSTPONE``. The harness
+also checks that the unit's own tRFCSB counters follow the history, that a busy
+per-bank unit never targets a bank inside its tRFCSB and that no bank is inside
+it when the debts restart at the self-refresh exit. An SRE is granted only
+when no bank is inside its tRFCSB, as the command timing table requires.
 
 The harness also stands for the scheduler ACTs of each pseudo-channel, as a
 free request in every cycle that issues unless the unit's ACT hold is high. A
@@ -192,7 +237,7 @@ these times, and that a candidate of the power manager is a power command or a
 PREA, so that a stale REFSB of the power manager cannot start the induction.
 With the hold forced low, the induction step fails on the urgency check and a
 bounded run of 40 cycles reaches a debt past ``POSTPONE`` at step 34. With the
-hold the task passes, so the U bound covers it.
+hold the task passed, before the tRFCSB rule, so the U bound covers it.
 
 The bounded proofs state the derivation of their depth in their ``.sby`` file.
 The scheduler harness has no device timing, because issue is a free input, so
@@ -273,8 +318,10 @@ Every task passed and the whole run took 919 s.
 =================  ========  ======  =======  ==============================================
 task               result    time    2 cores  reached
 =================  ========  ======  =======  ==============================================
-``refresh_prove``  PASS      40 s    15 s     proof by k-induction
-``refresh_cover``  PASS      36 s    12 s     both urgent cases
+``refresh_prove``  PASS      40 s    15 s     proof by k-induction (before the
+                                              tRFCSB rule, see below)
+``refresh_cover``  PASS      36 s    12 s     both urgent cases (before the
+                                              tRFCSB rule)
 ``sched_bmc``      PASS      264 s   169 s    depth 9
 ``sched_cover``    PASS      243 s   187 s    every case
 ``timing_bmc``     PASS      482 s   533 s    depth 7
@@ -291,7 +338,40 @@ default front end tasks under a load average of 40 to 80 they took 197 s,
 213 s and 132 s.
 
 The two refresh rows come from a later run of those two tasks alone, after the
-REFSB choice and the round check were added.
+REFSB choice and the round check were added, and before the tRFCSB rule of the
+round. The refresh tasks were then rebuilt for that rule and run one at a
+time on a machine under a load average of about 30, with the results below.
+
+* The former RTL: the bounded search (``refresh_debt_bmc``, one register set
+  with tRFCSB at its limit of 94 slots) reached step 27 of 110 in 70 s without a failure. The b, c, b case
+  needs a full round of four REFSBs before it, and so six debt ticks, about
+  100 cycles at the shortest interval, which that search does not reach
+  within the time that was spent on it.
+* ``refresh_prove_free`` on the fixed RTL: the base case passed its first 16
+  of 23 steps in 10.5 minutes. The induction step failed twice on states that
+  the harness had not yet excluded, the bank of the last REFSB outside a round
+  that had already begun and an SRE of the power manager left in the
+  candidate register after the manager had moved on. Both are now invariants
+  (``check_target_owed`` and ``check_owner``). A third run of the induction
+  step was stopped unfinished to free the cores.
+* ``refresh_prove`` on the fixed RTL: the induction step failed on
+  ``check_history_debt`` from an all-bank state with banks marked inside
+  their tRFCSB, which cannot be reached because all-bank mode issues no
+  REFSB. ``check_history_clear`` now also rejects such a bank in all-bank
+  mode, and the next run of the induction step failed on that check after
+  3 minutes. That counterexample was not analysed in the time given, and
+  the base case of this task was not run on the final harness.
+* The former harness on the fixed RTL: its base case passed and its induction
+  step failed on ``check_urgent_in_time``, because nothing ties the unit's
+  new tRFCSB counters to the history, so a state in which every owed bank is
+  held out at urgency is not excluded.
+
+The refresh proof therefore does not pass on the fixed RTL, and ``make
+formal`` fails on ``refresh_prove``. ``refresh_cover`` was not run on the
+final harness. The debt limit on the fixed RTL rests on the argument of the
+interface specification (section Refresh), on ``test_dr31_refsb_round`` and the
+refresh tests, and on the assertion ``refsb_history`` of ``thb_refresh_pc``,
+which checks the history invariants in every top-level test.
 
 In an earlier run under a heavier load, ``timing_deep`` (then the default
 timing task) reached step 7 of 10 within its 600 s.
@@ -324,10 +404,21 @@ inverted).
 Limitations
 -----------
 
-The refresh proof holds one timing set (every timing of 2 slots) and one
-interval per mode, so a fault that shows only with longer timings or intervals
-is left to simulation, where ``a_debt_limit`` runs at the full register
-values. The timing proof covers registers up to 4 slots (8 for tFAW, tRFC,
+The refresh proof does not close its induction step on the RTL with the tRFCSB
+rule of the round, at the reference size or with free registers (see
+`Results`_), so in CI the debt limit and the per-bank round are not proved.
+
+The refresh proof draws the timings that set U and the close wait from 2 or 3
+slots and holds ``TEMP_RATE``, so a fault that shows only with longer close
+waits, with U close to the interval or with the TEMP table rewritten while
+refresh runs is left to simulation, where ``a_debt_limit`` runs at the full
+register values. tRFCSB, TREFI, the TEMP codes and the limits are free within
+their rules. The history invariants of the harness (the debt against the
+REFSBs and ticks since each bank's REFSB, the spacing of those ticks and the
+order of the round) refer to harness state and the interval floor, so they run
+in the proof only. The RTL carries the three assertions on its own tRFCSB
+counters (``per_bank_start_after_rfcsb``, ``target_outside_rfcsb`` and
+``recent_flag``), which run in every top-level test. The timing proof covers registers up to 4 slots (8 for tFAW, tRFC,
 tRFCSB and tXS), and simulation covers the rest.
 
 The induction step of the timing proof (``timing_prove``) and the 10-cycle

@@ -497,8 +497,12 @@ In per-bank mode every bank of a pseudo-channel is refreshed once in each round
 of NUM_BANKS REFSB commands before any bank is refreshed again. A round starts
 when ``STATUS.INIT_DONE`` is set and is kept through power-down, self-refresh
 and a cleared ``CTRL.REF_EN``. Each REFSB goes to a bank still owed in the
-round, never to the bank of the previous REFSB of the pseudo-channel, chosen
-in this order:
+round, never to the bank of the previous REFSB of the pseudo-channel and never
+to a bank that is still inside tRFCSB of its own last REFSB. For this rule a
+REFSB issued in cycle c keeps its bank out of every start before cycle
+c + ceil((tRFCSB + 1)/2), the first cycle in which a second REFSB to the bank
+is allowed in either slot. The bank is chosen among the remaining owed banks in
+this order:
 
 1. a closed free bank,
 2. an open free bank, whose row is closed first,
@@ -509,7 +513,11 @@ used in every cycle in which its pseudo-channel holds a request to it. Of two
 banks, the one last used at least 8 cycles later is taken if it was last used
 within the previous 112 cycles, and otherwise the choice between them is free.
 When no owed bank is free, a due REFSB is postponed, and it starts once an
-owed bank becomes free or the refresh becomes urgent.
+owed bank becomes free or the refresh becomes urgent. When every owed bank is
+excluded by the two rules above, no REFSB starts, whether due, urgent, a
+pull-in or part of a self-refresh entry, until one of them leaves its tRFCSB.
+Under the register rule below this never happens to an urgent REFSB, because
+REFSBs to NUM_BANKS banks within tRFCSB leave the debt too low for urgency.
 
 A refresh that issues while the debt is at or below zero is a pull-in. Pull-ins
 give way to requests. A request arrives for its pseudo-channel in its entry
@@ -539,13 +547,19 @@ U = max(tRAS, tCCD + max(tRTP, WL + 2 + tWR)) + tRP + F + tCCD + 17
 
 slots, where F is tRFC in all-bank mode and tRREFD in per-bank mode. In
 per-bank mode a single tRREFD suffices because of the ACT hold described
-above. The last two terms are the controller's own delay. They cover the wait
+above, and because no REFSB goes to a bank inside its tRFCSB, so a REFSB never
+waits for tRFCSB. The last two terms are the controller's own delay. They cover the wait
 of tCCD plus two cycles after the banks are blocked, the maintenance candidate
 register and the turns of two urgent pseudo-channels. Software must keep U below the shortest
 interval that the TEMP table can select. With the reference timing set in
 all-bank mode U is 357 slots against a shortest interval of 828 at the rate of
 4. In per-bank mode with 16 banks U is 66 slots, which allows rates up to 2
 (shortest interval 103) but not 4 (51).
+
+In per-bank mode software must also keep tRFCSB + 2 at most (NUM_BANKS - 1)
+times the shortest interval. With the reference timing set and 16 banks the
+limit on tRFCSB is 1,543 slots at a rate of 2, above the largest value of the field, and
+with 8 banks at a rate of 4 it is 719 slots.
 
 Power-down and self-refresh
 ---------------------------

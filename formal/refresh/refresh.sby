@@ -7,11 +7,12 @@
 # in every cycle unless the unit's ACT hold stops them. A REFSB is granted only at tRREFD from
 # the last ACT or REFSB of its pseudo-channel and at tRFCSB from the last REFSB to its bank.
 #
-# The debt limits and the per-bank round are proved by k-induction at k = 23 cycles. U is at
-# most 37 slots, so 23 cycles hold the tick that makes a unit urgent and the refresh that must
-# follow within U, and the invariants of the harness carry the rest, the REFSB history among
-# them. debt_bmc checks the debt limits and the round alone from reset, for a search on a
-# changed round rule.
+# The debt limits and the per-bank round are checked by k-induction, at k = 20 cycles at the
+# reference size (U of 31 slots) and k = 23 with free registers (U of at most 37 slots). The
+# window holds the tick that makes a unit urgent and the refresh that must follow within U,
+# and the invariants of the harness carry the rest, the REFSB history among them. The
+# induction step does not yet close on the RTL with the tRFCSB rule of the round. debt_bmc
+# checks the debt limits and the round alone from reset, for a search on a changed round rule.
 [tasks]
 prove default
 cover default

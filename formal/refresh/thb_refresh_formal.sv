@@ -62,6 +62,15 @@ module thb_refresh_formal
   locked_t locked_prev;
   logic    locked_held;
 
+  // TEMP_RATE stays live at the reference size, where every code gives at least the floor
+  thb_rate_e [NUM_TEMP_CODES-1:0] held_rates;
+
+`ifdef REFERENCE_SIZE
+  assign held_rates = '0;
+`else
+  assign held_rates = rcfg.refresh.temp_rate;
+`endif
+
   assign locked = '{
           enable: rcfg.refresh.enable,
           timing: rcfg.timing,
@@ -69,7 +78,7 @@ module thb_refresh_formal
           postpone: rcfg.refresh.postpone,
           pull_in: rcfg.refresh.pull_in,
           floor: interval_floor,
-          temp_rate: rcfg.refresh.temp_rate
+          temp_rate: held_rates
       };
 
   initial locked_held = 1'b0;
@@ -452,7 +461,7 @@ module thb_refresh_formal
       history_spacing[p] = 1'b0;
       history_order[p] = 1'b0;
       history_counter[p] = 1'b0;
-      history_clear[p] = unit_clear[p] && bank_recent[p] != '0;
+      history_clear[p] = (unit_clear[p] || !rcfg.refresh.per_bank) && bank_recent[p] != '0;
       history_target[p] = unit_busy[p] && unit_per_bank[p] && bank_recent[p][unit_target[p]];
       for (int b = 0; b < NB; b++) begin
         logic signed [DEBT_WIDTH+1:0] debt;
