@@ -359,8 +359,12 @@ time on a machine under a load average of about 30, with the results below.
   their tRFCSB, which cannot be reached because all-bank mode issues no
   REFSB. ``check_history_clear`` now also rejects such a bank in all-bank
   mode, and the next run of the induction step failed on that check after
-  3 minutes. That counterexample was not analysed in the time given, and
-  the base case of this task was not run on the final harness.
+  3 minutes, from a unit whose registered per-bank mode differed from the
+  register. ``check_target_owed`` now also ties a busy unit's mode to the
+  register, and the induction step still failed on ``check_history_clear``
+  after 4 minutes. That last counterexample was not analysed in the time
+  given. The base case passed its first 16 of 20 steps in 4 minutes and was
+  then stopped.
 * The former harness on the fixed RTL: its base case passed and its induction
   step failed on ``check_urgent_in_time``, because nothing ties the unit's
   new tRFCSB counters to the history, so a state in which every owed bank is

@@ -428,7 +428,8 @@ module thb_refresh_formal
       target_done[p] = (unit_busy[p] && unit_per_bank[p] &&
           (round_done[p][unit_target[p]] || last_refreshed[p][unit_target[p]]))
           || (round_done[p] | last_refreshed[p]) == '1 || $countones(last_refreshed[p]) > 1 ||
-          (round_done[p] != '0 && (last_refreshed[p] & ~round_done[p]) != '0);
+          (round_done[p] != '0 && (last_refreshed[p] & ~round_done[p]) != '0) ||
+          (unit_busy[p] && unit_per_bank[p] != rcfg.refresh.per_bank);
       ready_long[p] = READY_WIDTH'(unit_ready_wait[p]) >= READY_WIDTH'(own_wait_settle);
     end
     ready_after_long = READY_WIDTH'(ready_after_close) >= READY_WIDTH'(own_wait_close) ||
