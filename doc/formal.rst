@@ -363,7 +363,7 @@ time on a machine under a load average of about 30, with the results below.
   register. ``check_target_owed`` now also ties a busy unit's mode to the
   register, and the induction step still failed on ``check_history_clear``
   after 4 minutes. That last counterexample was not analysed in the time
-  given. The base case passed its first 16 of 20 steps in 4 minutes and was
+  given. The base case passed steps 0 to 15 of 20 in 4 minutes and was
   then stopped.
 * The former harness on the fixed RTL: its base case passed and its induction
   step failed on ``check_urgent_in_time``, because nothing ties the unit's
