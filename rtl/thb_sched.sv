@@ -483,4 +483,16 @@ module thb_sched
   // verilator lint_on SYNCASYNCNET
 `endif
 
+`ifndef SYNTHESIS
+  // invariants of the induction proof
+  // verilator lint_off SYNCASYNCNET
+  counts_are_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_count == QUEUE_COUNT_WIDTH'($countones(
+      u_queues.u_rdq.valid_q
+  )) && wr_count == QUEUE_COUNT_WIDTH'($countones(
+      u_queues.u_wrq.valid_q
+  )));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
 endmodule

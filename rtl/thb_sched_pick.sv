@@ -468,4 +468,18 @@ module thb_sched_pick
   // verilator lint_on SYNCASYNCNET
 `endif
 
+`ifndef SYNTHESIS
+  // invariants of the induction proof
+  // verilator lint_off SYNCASYNCNET
+  column_fields_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    col_q.valid |-> col_q.last == !col_q.more && col_q.completes == (col_q.last && !col_q.rmw)
+        && (col_q.first || (col_q.atom && col_q.last))
+        && (!col_q.rmw || (col_q.write && !col_q.precharge))
+        && col_q.cmd == column_cmd(
+      col_q.write, col_q.rmw, col_q.last, col_q.precharge
+  ));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
 endmodule

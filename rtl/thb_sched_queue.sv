@@ -696,4 +696,38 @@ module thb_sched_queue
   // verilator lint_on SYNCASYNCNET
 `endif
 
+`ifndef SYNTHESIS
+  // invariants of the induction proof
+  logic [QD-1:0] order_broken;
+  logic [QD-1:0] slot_shared;
+  logic [QD-1:0] atoms_broken;
+
+  always_comb begin
+    for (int i = 0; i < QD; i++) begin
+      order_broken[i] = 1'b0;
+      slot_shared[i]  = 1'b0;
+      for (int j = 0; j < QD; j++) begin
+        if (live[i] && live[j] && older[i][j] && (older[j] & live & ~older[i]) != '0) begin
+          order_broken[i] = 1'b1;
+        end
+        if (i != j && live[i] && live[j] && slot_q[i] == slot_q[j]) slot_shared[i] = 1'b1;
+      end
+      atoms_broken[i] = live[i] && (left_q[i] == '0 || (left_q[i] & ~atoms_q[i]) != '0
+          || (full_q[i] & ~atoms_q[i]) != '0 || (rmw_q[i] & ~(atoms_q[i] & ~full_q[i])) != '0
+          || (!staged_q[i] && rmw_q[i] != '0) || (staged_q[i] && wait_q[i]));
+    end
+  end
+
+  // verilator lint_off SYNCASYNCNET
+  order_transitive :
+  assert property (@(posedge clk) disable iff (!rst_n) order_broken == '0);
+
+  slot_per_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_shared == '0);
+
+  entry_atoms_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n) atoms_broken == '0);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
 endmodule
