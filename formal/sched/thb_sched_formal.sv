@@ -7,7 +7,8 @@ module thb_sched_formal
     localparam int unsigned ROW_WIDTH = 12,
     localparam int unsigned NUM_TAGS = 8,
     localparam int unsigned TAG_WIDTH = 3,
-    localparam int unsigned ORDER_WIDTH = 8,
+    localparam int unsigned NUM_REQS = 2 * NUM_TAGS,
+    localparam int unsigned QUEUE_WIDTH = 3,
     localparam int unsigned NUM_ROWS = 2,
     localparam int unsigned NUM_COLS = 2
 ) (
@@ -142,13 +143,11 @@ module thb_sched_formal
   end
 
   // requests in flight, by ROB and WDB slot
-  logic   [  ORDER_WIDTH-1:0]                      now;
   logic   [     NUM_TAGS-1:0]                      rd_live;
   logic   [     NUM_TAGS-1:0][ ATOMS_PER_LINE-1:0] rd_left;
   logic   [     NUM_TAGS-1:0][     BANK_WIDTH-1:0] rd_bank;
   logic   [     NUM_TAGS-1:0][      ROW_WIDTH-1:0] rd_row;
   logic   [     NUM_TAGS-1:0][ LINE_COL_WIDTH-1:0] rd_col;
-  logic   [     NUM_TAGS-1:0][    ORDER_WIDTH-1:0] rd_stamp;
   logic   [     NUM_TAGS-1:0]                      wr_live;
   logic   [     NUM_TAGS-1:0][ ATOMS_PER_LINE-1:0] wr_left;
   logic   [     NUM_TAGS-1:0][ ATOMS_PER_LINE-1:0] wr_atoms;
@@ -159,7 +158,10 @@ module thb_sched_formal
   logic   [     NUM_TAGS-1:0][     BANK_WIDTH-1:0] wr_bank;
   logic   [     NUM_TAGS-1:0][      ROW_WIDTH-1:0] wr_row;
   logic   [     NUM_TAGS-1:0][ LINE_COL_WIDTH-1:0] wr_col;
-  logic   [     NUM_TAGS-1:0][    ORDER_WIDTH-1:0] wr_stamp;
+
+  // entry order over all requests, reads at 0 and writes at NUM_TAGS: precedes[a][b] when a entered
+  // before b, which for a read and a write of one cycle means the read
+  logic   [     NUM_REQS-1:0][       NUM_REQS-1:0] precedes;
 
   // staging registers
   stage_e [STAGES_PER_PC-1:0]                      stage_state;
@@ -205,74 +207,93 @@ module thb_sched_formal
     end
   end
 
+  // requests side by side, reads first
+  logic [NUM_REQS-1:0]                     req_live;
+  logic [NUM_REQS-1:0][    BANK_WIDTH-1:0] req_bank;
+  logic [NUM_REQS-1:0][     ROW_WIDTH-1:0] req_row;
+  logic [NUM_REQS-1:0][LINE_COL_WIDTH-1:0] req_col;
+  logic [NUM_REQS-1:0][ATOMS_PER_LINE-1:0] req_left;
+  logic [NUM_REQS-1:0][      NUM_REQS-1:0] req_same_line;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      req_live[t] = rd_live[t];
+      req_bank[t] = rd_bank[t];
+      req_row[t] = rd_row[t];
+      req_col[t] = rd_col[t];
+      req_left[t] = rd_left[t];
+      req_live[NUM_TAGS+t] = wr_live[t];
+      req_bank[NUM_TAGS+t] = wr_bank[t];
+      req_row[NUM_TAGS+t] = wr_row[t];
+      req_col[NUM_TAGS+t] = wr_col[t];
+      req_left[NUM_TAGS+t] = wr_left[t];
+    end
+    for (int a = 0; a < NUM_REQS; a++) begin
+      for (int b = 0; b < NUM_REQS; b++) begin
+        req_same_line[a][b] = req_bank[a] == req_bank[b] && req_row[a] == req_row[b]
+            && req_col[a] == req_col[b];
+      end
+    end
+  end
+
   // youngest pending request of the incoming read's line
+  logic [ NUM_REQS-1:0] rd_line_match;
   logic                 pred_valid;
   logic                 pred_write;
   logic [TAG_WIDTH-1:0] pred_tag;
-  logic [ORDER_WIDTH:0] pred_stamp;
 
   always_comb begin
+    for (int q = 0; q < NUM_REQS; q++) begin
+      rd_line_match[q] = req_live[q] && req_bank[q] == rd_bank_in && req_row[q] == rd_row_in
+          && req_col[q] == rd_req.col;
+    end
     pred_valid = 1'b0;
     pred_write = 1'b0;
     pred_tag   = '0;
-    pred_stamp = '0;
-    for (int t = 0; t < NUM_TAGS; t++) begin
-      if (rd_live[t] && rd_bank[t] == rd_bank_in && rd_row[t] == rd_row_in
-          && rd_col[t] == rd_req.col && (!pred_valid || {rd_stamp[t], 1'b0} > pred_stamp)) begin
+    for (int q = 0; q < NUM_REQS; q++) begin
+      if (rd_line_match[q] && (rd_line_match & precedes[q]) == '0) begin
         pred_valid = 1'b1;
-        pred_write = 1'b0;
-        pred_tag   = TAG_WIDTH'(t);
-        pred_stamp = {rd_stamp[t], 1'b0};
-      end
-      if (wr_live[t] && wr_bank[t] == rd_bank_in && wr_row[t] == rd_row_in
-          && wr_col[t] == rd_req.col && (!pred_valid || {wr_stamp[t], 1'b1} > pred_stamp)) begin
-        pred_valid = 1'b1;
-        pred_write = 1'b1;
-        pred_tag   = TAG_WIDTH'(t);
-        pred_stamp = {wr_stamp[t], 1'b1};
+        pred_write = q >= NUM_TAGS;
+        pred_tag   = TAG_WIDTH'(q);
       end
     end
   end
 
   // older pending request of the line of the issued column command
   logic                      issue_live;
+  logic [      NUM_REQS-1:0] issue_req;
   logic [    BANK_WIDTH-1:0] issue_bank;
   logic [     ROW_WIDTH-1:0] issue_row;
   logic [LINE_COL_WIDTH-1:0] issue_col;
-  logic [     ORDER_WIDTH:0] issue_stamp;
   logic [ATOMS_PER_LINE-1:0] issue_left;
   logic                      older_pending;
 
   always_comb begin
-    issue_live  = 1'b0;
-    issue_bank  = '0;
-    issue_row   = '0;
-    issue_col   = '0;
-    issue_stamp = '0;
-    issue_left  = '0;
+    issue_live = 1'b0;
+    issue_req  = '0;
+    issue_bank = '0;
+    issue_row  = '0;
+    issue_col  = '0;
+    issue_left = '0;
     if (col_read) begin
-      issue_live  = rd_live[col_rob];
-      issue_bank  = rd_bank[col_rob];
-      issue_row   = rd_row[col_rob];
-      issue_col   = rd_col[col_rob];
-      issue_stamp = {rd_stamp[col_rob], 1'b0};
-      issue_left  = rd_left[col_rob];
+      issue_live = rd_live[col_rob];
+      issue_req[col_rob] = 1'b1;
+      issue_bank = rd_bank[col_rob];
+      issue_row = rd_row[col_rob];
+      issue_col = rd_col[col_rob];
+      issue_left = rd_left[col_rob];
     end else if (col_rmw || col_write) begin
-      issue_live  = wr_live[col_wdb] && wr_staged[col_wdb];
-      issue_bank  = wr_bank[col_wdb];
-      issue_row   = wr_row[col_wdb];
-      issue_col   = wr_col[col_wdb];
-      issue_stamp = {wr_stamp[col_wdb], 1'b1};
-      issue_left  = col_rmw ? stage_merge[col_cand.tag.stage] : wr_left[col_wdb];
+      issue_live = wr_live[col_wdb] && wr_staged[col_wdb];
+      issue_req[NUM_TAGS+col_wdb] = 1'b1;
+      issue_bank = wr_bank[col_wdb];
+      issue_row = wr_row[col_wdb];
+      issue_col = wr_col[col_wdb];
+      issue_left = col_rmw ? stage_merge[col_cand.tag.stage] : wr_left[col_wdb];
     end
     older_pending = 1'b0;
-    for (int t = 0; t < NUM_TAGS; t++) begin
-      if (rd_live[t] && rd_bank[t] == issue_bank && rd_row[t] == issue_row
-          && rd_col[t] == issue_col && {rd_stamp[t], 1'b0} < issue_stamp) begin
-        older_pending = 1'b1;
-      end
-      if (wr_live[t] && wr_bank[t] == issue_bank && wr_row[t] == issue_row
-          && wr_col[t] == issue_col && {wr_stamp[t], 1'b1} < issue_stamp) begin
+    for (int q = 0; q < NUM_REQS; q++) begin
+      if (req_live[q] && req_bank[q] == issue_bank && req_row[q] == issue_row
+          && req_col[q] == issue_col && (precedes[q] & issue_req) != '0) begin
         older_pending = 1'b1;
       end
     end
@@ -287,13 +308,11 @@ module thb_sched_formal
   // monitor state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now          <= '0;
       rd_live      <= '0;
       rd_left      <= '0;
       rd_bank      <= '0;
       rd_row       <= '0;
       rd_col       <= '0;
-      rd_stamp     <= '0;
       wr_live      <= '0;
       wr_left      <= '0;
       wr_atoms     <= '0;
@@ -304,7 +323,7 @@ module thb_sched_formal
       wr_bank      <= '0;
       wr_row       <= '0;
       wr_col       <= '0;
-      wr_stamp     <= '0;
+      precedes     <= '0;
       stage_state  <= {STAGES_PER_PC{STAGE_IDLE}};
       stage_wdb    <= '0;
       stage_merge  <= '0;
@@ -315,8 +334,6 @@ module thb_sched_formal
       expect_atom  <= 1'b0;
       expect_bank  <= '0;
     end else begin
-      now <= now + 1'b1;
-
       // column issue
       if (col_read) begin
         rd_left[col_rob][col_atom] <= 1'b0;
@@ -339,12 +356,15 @@ module thb_sched_formal
 
       // acceptance
       if (rd_fire && !fwd.valid) begin
-        rd_live[rd_tag]  <= 1'b1;
-        rd_left[rd_tag]  <= rd_req.atoms;
-        rd_bank[rd_tag]  <= rd_bank_in;
-        rd_row[rd_tag]   <= rd_row_in;
-        rd_col[rd_tag]   <= rd_req.col;
-        rd_stamp[rd_tag] <= now;
+        rd_live[rd_tag] <= 1'b1;
+        rd_left[rd_tag] <= rd_req.atoms;
+        rd_bank[rd_tag] <= rd_bank_in;
+        rd_row[rd_tag]  <= rd_row_in;
+        rd_col[rd_tag]  <= rd_req.col;
+        for (int q = 0; q < NUM_REQS; q++) begin
+          precedes[q][rd_tag] <= req_live[q];
+          precedes[rd_tag][q] <= 1'b0;
+        end
       end
       if (wr_fire) begin
         wr_live[wr_tag]   <= 1'b1;
@@ -356,7 +376,10 @@ module thb_sched_formal
         wr_bank[wr_tag]   <= wr_bank_in;
         wr_row[wr_tag]    <= wr_row_in;
         wr_col[wr_tag]    <= wr_req.col;
-        wr_stamp[wr_tag]  <= now;
+        for (int q = 0; q < NUM_REQS; q++) begin
+          precedes[q][NUM_TAGS+wr_tag] <= req_live[q] || (rd_fire && !fwd.valid && q == rd_tag);
+          precedes[NUM_TAGS+wr_tag][q] <= 1'b0;
+        end
       end
 
       // staging
@@ -554,6 +577,394 @@ module thb_sched_formal
       assert (bank_queued == queued_expect);
     end
   end
+
+`ifdef SCHED_INVARIANTS
+  // Strengthening invariants for the induction step. They tie the queues, the order matrices, the
+  // column candidate and the counters to the table above, reading the scheduler's state through
+  // hierarchical names. The bounded task leaves them out, because they slow its deeper steps.
+  logic [      QUEUE_DEPTH-1:0]                      rdq_valid;
+  logic [      QUEUE_DEPTH-1:0]                      rdq_live;
+  logic [      QUEUE_DEPTH-1:0]                      rdq_tail;
+  logic [      QUEUE_DEPTH-1:0]                      rdq_wait;
+  logic [      QUEUE_DEPTH-1:0]                      rdq_pred_write;
+  logic [      QUEUE_DEPTH-1:0][    QUEUE_WIDTH-1:0] rdq_pred_index;
+  logic [      QUEUE_DEPTH-1:0][  ROB_IDX_WIDTH-1:0] rdq_slot;
+  logic [      QUEUE_DEPTH-1:0][     BANK_WIDTH-1:0] rdq_bank;
+  logic [      QUEUE_DEPTH-1:0][      ROW_WIDTH-1:0] rdq_row;
+  logic [      QUEUE_DEPTH-1:0][ LINE_COL_WIDTH-1:0] rdq_col;
+  logic [      QUEUE_DEPTH-1:0][ ATOMS_PER_LINE-1:0] rdq_left;
+  logic [      QUEUE_DEPTH-1:0][    QUEUE_DEPTH-1:0] rdq_older;
+  logic [      QUEUE_DEPTH-1:0]                      wrq_valid;
+  logic [      QUEUE_DEPTH-1:0]                      wrq_live;
+  logic [      QUEUE_DEPTH-1:0]                      wrq_tail;
+  logic [      QUEUE_DEPTH-1:0]                      wrq_wait;
+  logic [      QUEUE_DEPTH-1:0]                      wrq_pred_write;
+  logic [      QUEUE_DEPTH-1:0][    QUEUE_WIDTH-1:0] wrq_pred_index;
+  logic [      QUEUE_DEPTH-1:0][  WDB_IDX_WIDTH-1:0] wrq_slot;
+  logic [      QUEUE_DEPTH-1:0][     BANK_WIDTH-1:0] wrq_bank;
+  logic [      QUEUE_DEPTH-1:0][      ROW_WIDTH-1:0] wrq_row;
+  logic [      QUEUE_DEPTH-1:0][ LINE_COL_WIDTH-1:0] wrq_col;
+  logic [      QUEUE_DEPTH-1:0][ ATOMS_PER_LINE-1:0] wrq_left;
+  logic [      QUEUE_DEPTH-1:0][ ATOMS_PER_LINE-1:0] wrq_atoms;
+  logic [      QUEUE_DEPTH-1:0][ ATOMS_PER_LINE-1:0] wrq_full;
+  logic [      QUEUE_DEPTH-1:0][ ATOMS_PER_LINE-1:0] wrq_rmw;
+  logic [      QUEUE_DEPTH-1:0]                      wrq_staged;
+  logic [      QUEUE_DEPTH-1:0][STAGE_IDX_WIDTH-1:0] wrq_stage;
+  logic [      QUEUE_DEPTH-1:0][    QUEUE_DEPTH-1:0] wrq_older;
+  logic [      QUEUE_DEPTH-1:0][    QUEUE_DEPTH-1:0] write_first;
+  logic [QUEUE_COUNT_WIDTH-1:0]                      rd_count;
+  logic [QUEUE_COUNT_WIDTH-1:0]                      wr_count;
+  logic                                              rd_ready_q;
+  logic                                              wr_ready_q;
+  logic                                              last_valid;
+  logic                                              last_write;
+  logic                                              last_done;
+  logic [      QUEUE_WIDTH-1:0]                      last_index;
+  logic                                              last_atom;
+  logic                                              last_rmw;
+
+  assign rdq_valid = u_sched.u_queues.u_rdq.valid_q;
+  assign rdq_live = u_sched.u_queues.u_rdq.live;
+  assign rdq_tail = u_sched.u_queues.u_rdq.tail_q;
+  assign rdq_wait = u_sched.u_queues.u_rdq.wait_q;
+  assign rdq_pred_write = u_sched.u_queues.u_rdq.pred_write_q;
+  assign rdq_pred_index = u_sched.u_queues.u_rdq.pred_index_q;
+  assign rdq_slot = u_sched.u_queues.u_rdq.slot_q;
+  assign rdq_bank = u_sched.u_queues.u_rdq.bank_q;
+  assign rdq_row = u_sched.u_queues.u_rdq.row_q;
+  assign rdq_col = u_sched.u_queues.u_rdq.col_q;
+  assign rdq_left = u_sched.u_queues.u_rdq.left_q;
+  assign rdq_older = u_sched.u_queues.u_rdq.older;
+  assign wrq_valid = u_sched.u_queues.u_wrq.valid_q;
+  assign wrq_live = u_sched.u_queues.u_wrq.live;
+  assign wrq_tail = u_sched.u_queues.u_wrq.tail_q;
+  assign wrq_wait = u_sched.u_queues.u_wrq.wait_q;
+  assign wrq_pred_write = u_sched.u_queues.u_wrq.pred_write_q;
+  assign wrq_pred_index = u_sched.u_queues.u_wrq.pred_index_q;
+  assign wrq_slot = u_sched.u_queues.u_wrq.slot_q;
+  assign wrq_bank = u_sched.u_queues.u_wrq.bank_q;
+  assign wrq_row = u_sched.u_queues.u_wrq.row_q;
+  assign wrq_col = u_sched.u_queues.u_wrq.col_q;
+  assign wrq_left = u_sched.u_queues.u_wrq.left_q;
+  assign wrq_atoms = u_sched.u_queues.u_wrq.atoms_q;
+  assign wrq_full = u_sched.u_queues.u_wrq.full_q;
+  assign wrq_rmw = u_sched.u_queues.u_wrq.rmw_q;
+  assign wrq_staged = u_sched.u_queues.u_wrq.staged_q;
+  assign wrq_stage = u_sched.u_queues.u_wrq.stage_q;
+  assign wrq_older = u_sched.u_queues.u_wrq.older;
+  assign write_first = u_sched.u_queues.u_cross.write_first_q;
+  assign rd_count = u_sched.u_insert.rd_count_q;
+  assign wr_count = u_sched.u_insert.wr_count_q;
+  assign rd_ready_q = u_sched.u_insert.rd_ready_q;
+  assign wr_ready_q = u_sched.u_insert.wr_ready_q;
+  assign last_valid = u_sched.last_valid;
+  assign last_write = u_sched.last_write;
+  assign last_done = u_sched.last_done;
+  assign last_index = u_sched.last_index;
+  assign last_atom = u_sched.last_atom;
+  assign last_rmw = u_sched.last_rmw;
+
+  // column candidate register
+  logic                               cand_valid;
+  logic                               cand_write;
+  logic         [    QUEUE_WIDTH-1:0] cand_index;
+  thb_col_cmd_e                       cand_cmd;
+  logic         [     BANK_WIDTH-1:0] cand_bank;
+  logic         [      ROW_WIDTH-1:0] cand_row;
+  logic         [ LINE_COL_WIDTH-1:0] cand_col;
+  logic                               cand_atom;
+  logic                               cand_first;
+  logic                               cand_last;
+  logic                               cand_more;
+  logic                               cand_completes;
+  logic                               cand_rmw;
+  logic                               cand_precharge;
+  logic         [STAGE_IDX_WIDTH-1:0] cand_stage;
+  logic         [  ROB_IDX_WIDTH-1:0] cand_slot;
+
+  assign cand_valid = u_sched.u_pick.col_q.valid;
+  assign cand_write = u_sched.u_pick.col_q.write;
+  assign cand_index = u_sched.u_pick.col_q.index;
+  assign cand_cmd = u_sched.u_pick.col_q.cmd;
+  assign cand_bank = u_sched.u_pick.col_q.bank;
+  assign cand_row = u_sched.u_pick.col_q.row;
+  assign cand_col = u_sched.u_pick.col_q.col;
+  assign cand_atom = u_sched.u_pick.col_q.atom;
+  assign cand_first = u_sched.u_pick.col_q.first;
+  assign cand_last = u_sched.u_pick.col_q.last;
+  assign cand_more = u_sched.u_pick.col_q.more;
+  assign cand_completes = u_sched.u_pick.col_q.completes;
+  assign cand_rmw = u_sched.u_pick.col_q.rmw;
+  assign cand_precharge = u_sched.u_pick.col_q.precharge;
+  assign cand_stage = u_sched.u_pick.col_q.stage;
+  assign cand_slot = u_sched.u_pick.col_q.slot;
+
+  // request of each entry, and the atom whose issue the queue applies in this cycle
+  logic [QUEUE_DEPTH-1:0][NUM_REQS-1:0] rdq_req;
+  logic [QUEUE_DEPTH-1:0][NUM_REQS-1:0] wrq_req;
+  logic [QUEUE_DEPTH-1:0][ATOMS_PER_LINE-1:0] rdq_issuing;
+  logic [QUEUE_DEPTH-1:0][ATOMS_PER_LINE-1:0] wrq_issuing;
+  logic [QUEUE_DEPTH-1:0][ATOMS_PER_LINE-1:0] wrq_rmw_issuing;
+  logic [QUEUE_DEPTH-1:0] rdq_done;
+  logic [QUEUE_DEPTH-1:0] wrq_done;
+  logic [NUM_TAGS-1:0] rd_queued;
+  logic [NUM_TAGS-1:0] wr_queued;
+
+  always_comb begin
+    rd_queued = '0;
+    wr_queued = '0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      rdq_req[e] = '0;
+      rdq_req[e][rdq_slot[e][TAG_WIDTH-1:0]] = 1'b1;
+      wrq_req[e] = '0;
+      wrq_req[e][NUM_TAGS+wrq_slot[e][TAG_WIDTH-1:0]] = 1'b1;
+      rdq_issuing[e] = '0;
+      wrq_issuing[e] = '0;
+      wrq_rmw_issuing[e] = '0;
+      if (last_valid && last_index == QUEUE_WIDTH'(e)) begin
+        if (!last_write) rdq_issuing[e][last_atom] = 1'b1;
+        if (last_write && !last_rmw) wrq_issuing[e][last_atom] = 1'b1;
+        if (last_write && last_rmw) wrq_rmw_issuing[e][last_atom] = 1'b1;
+      end
+      rdq_done[e] = last_done && !last_write && last_index == QUEUE_WIDTH'(e);
+      if (rdq_live[e]) rd_queued[rdq_slot[e][TAG_WIDTH-1:0]] = 1'b1;
+      if (wrq_live[e]) wr_queued[wrq_slot[e][TAG_WIDTH-1:0]] = 1'b1;
+      wrq_done[e] = last_done && last_write && last_index == QUEUE_WIDTH'(e);
+    end
+  end
+
+  // requests of each entry's line, older and younger than it
+  logic [QUEUE_DEPTH-1:0][NUM_REQS-1:0] rdq_line_older;
+  logic [QUEUE_DEPTH-1:0][NUM_REQS-1:0] rdq_line_younger;
+  logic [QUEUE_DEPTH-1:0][NUM_REQS-1:0] wrq_line_older;
+  logic [QUEUE_DEPTH-1:0][NUM_REQS-1:0] wrq_line_younger;
+  logic [QUEUE_DEPTH-1:0][NUM_REQS-1:0] rdq_pred_req;
+  logic [QUEUE_DEPTH-1:0][NUM_REQS-1:0] wrq_pred_req;
+  logic [QUEUE_DEPTH-1:0] rdq_pred_live;
+  logic [QUEUE_DEPTH-1:0] wrq_pred_live;
+  logic [QUEUE_DEPTH-1:0] rdq_pred_done;
+  logic [QUEUE_DEPTH-1:0] wrq_pred_done;
+
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int q = 0; q < NUM_REQS; q++) begin
+        rdq_line_older[e][q] = req_live[q] && req_bank[q] == rdq_bank[e]
+            && req_row[q] == rdq_row[e] && req_col[q] == rdq_col[e]
+            && (precedes[q] & rdq_req[e]) != '0;
+        rdq_line_younger[e][q] = req_live[q] && req_bank[q] == rdq_bank[e]
+            && req_row[q] == rdq_row[e] && req_col[q] == rdq_col[e]
+            && (precedes[q] & rdq_req[e]) == '0 && rdq_req[e][q] == 1'b0;
+        wrq_line_older[e][q] = req_live[q] && req_bank[q] == wrq_bank[e]
+            && req_row[q] == wrq_row[e] && req_col[q] == wrq_col[e]
+            && (precedes[q] & wrq_req[e]) != '0;
+        wrq_line_younger[e][q] = req_live[q] && req_bank[q] == wrq_bank[e]
+            && req_row[q] == wrq_row[e] && req_col[q] == wrq_col[e]
+            && (precedes[q] & wrq_req[e]) == '0 && wrq_req[e][q] == 1'b0;
+      end
+      rdq_pred_req[e] = rdq_pred_write[e] ? wrq_req[rdq_pred_index[e]] : rdq_req[rdq_pred_index[e]];
+      rdq_pred_live[e] = rdq_pred_write[e] ? wrq_live[rdq_pred_index[e]]
+                                           : rdq_live[rdq_pred_index[e]];
+      rdq_pred_done[e] = rdq_pred_write[e] ? wrq_done[rdq_pred_index[e]]
+                                           : rdq_done[rdq_pred_index[e]];
+      wrq_pred_req[e] = wrq_pred_write[e] ? wrq_req[wrq_pred_index[e]] : rdq_req[wrq_pred_index[e]];
+      wrq_pred_live[e] = wrq_pred_write[e] ? wrq_live[wrq_pred_index[e]]
+                                           : rdq_live[wrq_pred_index[e]];
+      wrq_pred_done[e] = wrq_pred_write[e] ? wrq_done[wrq_pred_index[e]]
+                                           : rdq_done[wrq_pred_index[e]];
+    end
+  end
+
+  // a started line has no older request to its line
+  logic expect_older;
+
+  always_comb begin
+    expect_older = 1'b0;
+    for (int q = 0; q < NUM_REQS; q++) begin
+      if (req_live[q] && req_bank[q] == req_bank[{expect_write || expect_rmw, expect_tag}]
+          && req_row[q] == req_row[{expect_write || expect_rmw, expect_tag}]
+          && req_col[q] == req_col[{expect_write || expect_rmw, expect_tag}]
+          && precedes[q][{expect_write || expect_rmw, expect_tag}]) begin
+        expect_older = 1'b1;
+      end
+    end
+  end
+
+  // requests older than the predecessor, which may be pending as well
+  function automatic logic [NUM_REQS-1:0] older_than(
+      input logic [NUM_REQS-1:0] request, input logic [NUM_REQS-1:0][NUM_REQS-1:0] order);
+    older_than = '0;
+    for (int q = 0; q < NUM_REQS; q++) older_than[q] = (order[q] & request) != '0;
+  endfunction
+
+  always_comb begin
+    if (rst_n) begin
+      // entry order is a total order over the pending requests
+      for (int a = 0; a < NUM_REQS; a++) begin
+        assert (!precedes[a][a]);
+        for (int b = 0; b < NUM_REQS; b++) begin
+          if (a != b && req_live[a] && req_live[b]) begin
+            assert (precedes[a][b] != precedes[b][a]);
+            if (precedes[a][b]) assert ((precedes[b] & req_live & ~precedes[a]) == '0);
+          end
+        end
+      end
+
+      // pending requests of the table
+      for (int q = 0; q < NUM_REQS; q++) begin
+        if (req_live[q]) begin
+          assert (req_row[q] < ROW_WIDTH'(NUM_ROWS) && req_col[q] < LINE_COL_WIDTH'(NUM_COLS));
+        end
+      end
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (rd_live[t]) assert (rd_left[t] != '0);
+        if (wr_live[t]) begin
+          assert (wr_left[t] != '0 && (wr_left[t] & ~wr_atoms[t]) == '0);
+          assert ((wr_full[t] & ~wr_atoms[t]) == '0);
+          assert (wr_merge[t] == (rcfg.ecc_enable ? wr_atoms[t] & ~wr_full[t] : '0));
+          if (!wr_staged[t]) assert (wr_left[t] == wr_atoms[t]);
+          if (wr_staged[t]) begin
+            assert (wr_stage[t] < STAGE_IDX_WIDTH'(STAGES_PER_PC));
+            assert (stage_state[wr_stage[t]] == STAGE_MERGE
+                    || stage_state[wr_stage[t]] == STAGE_READY);
+            assert (stage_wdb[wr_stage[t]] == TAG_WIDTH'(t));
+            if (stage_state[wr_stage[t]] == STAGE_MERGE) begin
+              assert (wr_left[t] == wr_atoms[t]);
+              assert ((stage_merge[wr_stage[t]] & ~wr_merge[t]) == '0);
+            end else begin
+              assert (stage_merge[wr_stage[t]] == '0);
+            end
+          end
+        end
+        assert (rd_live[t] == rd_queued[t] && wr_live[t] == wr_queued[t]);
+      end
+      if (stg_load.valid) assert (stg_load.stage < STAGE_IDX_WIDTH'(STAGES_PER_PC));
+      for (int k = 0; k < STAGES_PER_PC; k++) begin
+        if (stage_state[k] == STAGE_MERGE || stage_state[k] == STAGE_READY) begin
+          assert (wr_live[stage_wdb[k]] && wr_staged[stage_wdb[k]]);
+          assert (wr_stage[stage_wdb[k]] == STAGE_IDX_WIDTH'(k));
+        end
+      end
+
+      // queue entries against the table
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        if (rdq_live[e]) begin
+          assert (rdq_slot[e] < ROB_IDX_WIDTH'(NUM_TAGS));
+          assert (rd_bank[rdq_slot[e]] == rdq_bank[e] && rd_row[rdq_slot[e]] == rdq_row[e]);
+          assert (rd_col[rdq_slot[e]] == rdq_col[e]);
+          assert (rd_left[rdq_slot[e]] == (rdq_left[e] & ~rdq_issuing[e]));
+          assert (rdq_wait[e] || rdq_line_older[e] == '0);
+          if (rdq_wait[e]) begin
+            assert (rdq_pred_live[e] || rdq_pred_done[e]);
+            if (rdq_pred_live[e]) begin
+              assert ((rdq_pred_req[e] & rdq_line_older[e]) != '0);
+              assert ((rdq_line_older[e] & ~rdq_pred_req[e] & ~older_than(
+                  rdq_pred_req[e], precedes
+              )) == '0);
+            end else begin
+              assert (rdq_line_older[e] == '0);
+            end
+          end
+          assert (rdq_tail[e] == (rdq_line_younger[e] == '0));
+        end
+        if (wrq_live[e]) begin
+          assert (wrq_slot[e] < WDB_IDX_WIDTH'(NUM_TAGS));
+          assert (wr_bank[wrq_slot[e]] == wrq_bank[e] && wr_row[wrq_slot[e]] == wrq_row[e]);
+          assert (wr_col[wrq_slot[e]] == wrq_col[e]);
+          assert (wr_left[wrq_slot[e]] == (wrq_left[e] & ~wrq_issuing[e]));
+          assert (wr_atoms[wrq_slot[e]] == wrq_atoms[e] && wr_full[wrq_slot[e]] == wrq_full[e]);
+          if (stg_load.valid && stg_load.wdb[TAG_WIDTH-1:0] == wrq_slot[e][TAG_WIDTH-1:0]) begin
+            assert (wrq_staged[e] && !wr_staged[wrq_slot[e]]);
+            assert (wrq_stage[e] == stg_load.stage && wrq_rmw[e] == stg_load.merge);
+          end else if (wr_staged[wrq_slot[e]]) begin
+            assert (wrq_staged[e] && wrq_stage[e] == wr_stage[wrq_slot[e]]);
+            assert (stage_merge[wrq_stage[e]] == (wrq_rmw[e] & ~wrq_rmw_issuing[e]));
+          end else begin
+            assert (!wrq_staged[e] && wrq_rmw[e] == '0);
+          end
+          if (wrq_staged[e]) assert (!wrq_wait[e]);
+          assert (wrq_wait[e] || wrq_line_older[e] == '0);
+          if (wrq_wait[e]) begin
+            assert (wrq_pred_live[e] || wrq_pred_done[e]);
+            if (wrq_pred_live[e]) begin
+              assert ((wrq_pred_req[e] & wrq_line_older[e]) != '0);
+              assert ((wrq_line_older[e] & ~wrq_pred_req[e] & ~older_than(
+                  wrq_pred_req[e], precedes
+              )) == '0);
+            end else begin
+              assert (wrq_line_older[e] == '0);
+            end
+          end
+          assert (wrq_tail[e] == (wrq_line_younger[e] == '0));
+        end
+        for (int f = 0; f < QUEUE_DEPTH; f++) begin
+          if (e != f && rdq_live[e] && rdq_live[f]) begin
+            assert (rdq_slot[e] != rdq_slot[f]);
+            assert (rdq_older[e][f] == ((precedes[rdq_slot[e]] & rdq_req[f]) != '0));
+          end
+          if (e != f && wrq_live[e] && wrq_live[f]) begin
+            assert (wrq_slot[e] != wrq_slot[f]);
+            assert (wrq_older[e][f] == ((precedes[NUM_TAGS+wrq_slot[e]] & wrq_req[f]) != '0));
+          end
+          if (rdq_live[e] && wrq_live[f]) begin
+            assert (write_first[e][f] == ((precedes[NUM_TAGS+wrq_slot[f]] & rdq_req[e]) != '0));
+          end
+        end
+      end
+
+      // counters against occupancy
+      assert (rd_count == QUEUE_COUNT_WIDTH'($countones(rdq_valid)));
+      assert (wr_count == QUEUE_COUNT_WIDTH'($countones(wrq_valid)));
+      assert (!rd_ready_q || rd_count < QUEUE_COUNT_WIDTH'(QUEUE_DEPTH));
+      assert (!wr_ready_q || wr_count < QUEUE_COUNT_WIDTH'(QUEUE_DEPTH));
+      if (last_done) assert (last_write ? wrq_valid[last_index] : rdq_valid[last_index]);
+
+      // the column candidate belongs to a pending entry and shows its next atom
+      if (cand_valid) begin
+        assert (cand_last == !cand_more && cand_completes == (cand_last && !cand_rmw));
+        assert (cand_first || (cand_atom && cand_last));
+        assert (!cand_rmw || (cand_write && !cand_precharge));
+        assert (cand_cmd == (cand_write && !cand_rmw
+                             ? (cand_last && cand_precharge ? COL_WRA : COL_WR)
+                             : (cand_last && cand_precharge && !cand_rmw ? COL_RDA : COL_RD)));
+        if (cand_write) begin
+          assert (wrq_live[cand_index] && wrq_staged[cand_index]);
+          assert (cand_slot == ROB_IDX_WIDTH'(wrq_slot[cand_index]));
+          assert (cand_bank == wrq_bank[cand_index] && cand_row == wrq_row[cand_index]);
+          assert (cand_col == wrq_col[cand_index] && cand_stage == wrq_stage[cand_index]);
+          assert (wr_staged[cand_slot[TAG_WIDTH-1:0]]);
+          assert (stage_state[cand_stage] == (cand_rmw ? STAGE_MERGE : STAGE_READY));
+          if (cand_first) begin
+            assert ((cand_rmw ? stage_merge[cand_stage] : wr_left[cand_slot[TAG_WIDTH-1:0]]) != '0);
+            assert (cand_more == &(cand_rmw ? stage_merge[cand_stage]
+                                            : wr_left[cand_slot[TAG_WIDTH-1:0]]));
+            assert (cand_atom == !(cand_rmw ? stage_merge[cand_stage][0]
+                                            : wr_left[cand_slot[TAG_WIDTH-1:0]][0]));
+            assert (wrq_line_older[cand_index] == '0);
+          end
+        end else begin
+          assert (rdq_live[cand_index]);
+          assert (cand_slot == rdq_slot[cand_index]);
+          assert (cand_bank == rdq_bank[cand_index] && cand_row == rdq_row[cand_index]);
+          assert (cand_col == rdq_col[cand_index]);
+          if (cand_first) begin
+            assert (cand_more == &rd_left[cand_slot[TAG_WIDTH-1:0]]);
+            assert (cand_atom == !rd_left[cand_slot[TAG_WIDTH-1:0]][0]);
+            assert (rdq_line_older[cand_index] == '0);
+          end
+        end
+      end
+      assert (expect_valid == (cand_valid && !cand_first));
+      if (expect_valid) begin
+        assert (expect_write == (cand_write && !cand_rmw) && expect_rmw == cand_rmw);
+        assert (expect_tag == cand_slot[TAG_WIDTH-1:0] && expect_atom == cand_atom);
+        assert (expect_bank == cand_bank);
+        assert ((cand_rmw ? stage_merge[cand_stage] : req_left[{cand_write, expect_tag}])
+                == ATOMS_PER_LINE'(2));
+        assert (!expect_older);
+      end
+    end
+  end
+`endif
 
   // reachability of the checked cases
   always_comb begin
