@@ -9,6 +9,7 @@ module thb_sched_formal
     localparam int unsigned TAG_WIDTH = 3,
     localparam int unsigned NUM_REQS = 2 * NUM_TAGS,
     localparam int unsigned QUEUE_WIDTH = 3,
+    localparam int unsigned ORDER_WIDTH = 8,
     localparam int unsigned NUM_ROWS = 2,
     localparam int unsigned NUM_COLS = 2
 ) (
@@ -143,47 +144,54 @@ module thb_sched_formal
   end
 
   // requests in flight, by ROB and WDB slot
-  logic   [     NUM_TAGS-1:0]                      rd_live;
-  logic   [     NUM_TAGS-1:0][ ATOMS_PER_LINE-1:0] rd_left;
-  logic   [     NUM_TAGS-1:0][     BANK_WIDTH-1:0] rd_bank;
-  logic   [     NUM_TAGS-1:0][      ROW_WIDTH-1:0] rd_row;
-  logic   [     NUM_TAGS-1:0][ LINE_COL_WIDTH-1:0] rd_col;
-  logic   [     NUM_TAGS-1:0]                      wr_live;
-  logic   [     NUM_TAGS-1:0][ ATOMS_PER_LINE-1:0] wr_left;
-  logic   [     NUM_TAGS-1:0][ ATOMS_PER_LINE-1:0] wr_atoms;
-  logic   [     NUM_TAGS-1:0][ ATOMS_PER_LINE-1:0] wr_full;
-  logic   [     NUM_TAGS-1:0][ ATOMS_PER_LINE-1:0] wr_merge;
-  logic   [     NUM_TAGS-1:0]                      wr_staged;
-  logic   [     NUM_TAGS-1:0][STAGE_IDX_WIDTH-1:0] wr_stage;
-  logic   [     NUM_TAGS-1:0][     BANK_WIDTH-1:0] wr_bank;
-  logic   [     NUM_TAGS-1:0][      ROW_WIDTH-1:0] wr_row;
-  logic   [     NUM_TAGS-1:0][ LINE_COL_WIDTH-1:0] wr_col;
+  logic [NUM_TAGS-1:0]                      rd_live;
+  logic [NUM_TAGS-1:0][ ATOMS_PER_LINE-1:0] rd_left;
+  logic [NUM_TAGS-1:0][     BANK_WIDTH-1:0] rd_bank;
+  logic [NUM_TAGS-1:0][      ROW_WIDTH-1:0] rd_row;
+  logic [NUM_TAGS-1:0][ LINE_COL_WIDTH-1:0] rd_col;
+  logic [NUM_TAGS-1:0]                      wr_live;
+  logic [NUM_TAGS-1:0][ ATOMS_PER_LINE-1:0] wr_left;
+  logic [NUM_TAGS-1:0][ ATOMS_PER_LINE-1:0] wr_atoms;
+  logic [NUM_TAGS-1:0][ ATOMS_PER_LINE-1:0] wr_full;
+  logic [NUM_TAGS-1:0][ ATOMS_PER_LINE-1:0] wr_merge;
+  logic [NUM_TAGS-1:0]                      wr_staged;
+  logic [NUM_TAGS-1:0][STAGE_IDX_WIDTH-1:0] wr_stage;
+  logic [NUM_TAGS-1:0][     BANK_WIDTH-1:0] wr_bank;
+  logic [NUM_TAGS-1:0][      ROW_WIDTH-1:0] wr_row;
+  logic [NUM_TAGS-1:0][ LINE_COL_WIDTH-1:0] wr_col;
 
+`ifdef SCHED_INVARIANTS
   // entry order over all requests, reads at 0 and writes at NUM_TAGS: precedes[a][b] when a entered
   // before b, which for a read and a write of one cycle means the read
-  logic   [     NUM_REQS-1:0][       NUM_REQS-1:0] precedes;
+  logic [NUM_REQS-1:0][NUM_REQS-1:0] precedes;
+`else
+  // entry cycle of each request, which cannot wrap within the bounded depths
+  logic [ORDER_WIDTH-1:0] now;
+  logic [NUM_TAGS-1:0][ORDER_WIDTH-1:0] rd_stamp;
+  logic [NUM_TAGS-1:0][ORDER_WIDTH-1:0] wr_stamp;
+`endif
 
   // staging registers
-  stage_e [STAGES_PER_PC-1:0]                      stage_state;
-  logic   [STAGES_PER_PC-1:0][      TAG_WIDTH-1:0] stage_wdb;
-  logic   [STAGES_PER_PC-1:0][ ATOMS_PER_LINE-1:0] stage_merge;
+  stage_e [STAGES_PER_PC-1:0]                     stage_state;
+  logic   [STAGES_PER_PC-1:0][     TAG_WIDTH-1:0] stage_wdb;
+  logic   [STAGES_PER_PC-1:0][ATOMS_PER_LINE-1:0] stage_merge;
 
   // second command of a started line
-  logic                                            expect_valid;
-  logic                                            expect_write;
-  logic                                            expect_rmw;
-  logic   [    TAG_WIDTH-1:0]                      expect_tag;
-  logic                                            expect_atom;
-  logic   [   BANK_WIDTH-1:0]                      expect_bank;
+  logic                                           expect_valid;
+  logic                                           expect_write;
+  logic                                           expect_rmw;
+  logic   [    TAG_WIDTH-1:0]                     expect_tag;
+  logic                                           expect_atom;
+  logic   [   BANK_WIDTH-1:0]                     expect_bank;
 
-  logic                                            rd_fire;
-  logic                                            wr_fire;
-  logic   [    TAG_WIDTH-1:0]                      rd_tag;
-  logic   [    TAG_WIDTH-1:0]                      wr_tag;
-  logic   [   BANK_WIDTH-1:0]                      rd_bank_in;
-  logic   [   BANK_WIDTH-1:0]                      wr_bank_in;
-  logic   [    ROW_WIDTH-1:0]                      rd_row_in;
-  logic   [    ROW_WIDTH-1:0]                      wr_row_in;
+  logic                                           rd_fire;
+  logic                                           wr_fire;
+  logic   [    TAG_WIDTH-1:0]                     rd_tag;
+  logic   [    TAG_WIDTH-1:0]                     wr_tag;
+  logic   [   BANK_WIDTH-1:0]                     rd_bank_in;
+  logic   [   BANK_WIDTH-1:0]                     wr_bank_in;
+  logic   [    ROW_WIDTH-1:0]                     rd_row_in;
+  logic   [    ROW_WIDTH-1:0]                     wr_row_in;
 
   assign rd_fire = rd_req_valid && rd_req_ready;
   assign wr_fire = wr_req_valid && wr_req_ready;
@@ -236,6 +244,7 @@ module thb_sched_formal
     end
   end
 
+`ifdef SCHED_INVARIANTS
   // youngest pending request of the incoming read's line
   logic [ NUM_REQS-1:0] rd_line_match;
   logic                 pred_valid;
@@ -299,6 +308,82 @@ module thb_sched_formal
     end
   end
 
+`else
+  // youngest pending request of the incoming read's line
+  logic                 pred_valid;
+  logic                 pred_write;
+  logic [TAG_WIDTH-1:0] pred_tag;
+  logic [ORDER_WIDTH:0] pred_stamp;
+
+  always_comb begin
+    pred_valid = 1'b0;
+    pred_write = 1'b0;
+    pred_tag   = '0;
+    pred_stamp = '0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (rd_live[t] && rd_bank[t] == rd_bank_in && rd_row[t] == rd_row_in
+          && rd_col[t] == rd_req.col && (!pred_valid || {rd_stamp[t], 1'b0} > pred_stamp)) begin
+        pred_valid = 1'b1;
+        pred_write = 1'b0;
+        pred_tag   = TAG_WIDTH'(t);
+        pred_stamp = {rd_stamp[t], 1'b0};
+      end
+      if (wr_live[t] && wr_bank[t] == rd_bank_in && wr_row[t] == rd_row_in
+          && wr_col[t] == rd_req.col && (!pred_valid || {wr_stamp[t], 1'b1} > pred_stamp)) begin
+        pred_valid = 1'b1;
+        pred_write = 1'b1;
+        pred_tag   = TAG_WIDTH'(t);
+        pred_stamp = {wr_stamp[t], 1'b1};
+      end
+    end
+  end
+
+  // older pending request of the line of the issued column command
+  logic                      issue_live;
+  logic [    BANK_WIDTH-1:0] issue_bank;
+  logic [     ROW_WIDTH-1:0] issue_row;
+  logic [LINE_COL_WIDTH-1:0] issue_col;
+  logic [     ORDER_WIDTH:0] issue_stamp;
+  logic [ATOMS_PER_LINE-1:0] issue_left;
+  logic                      older_pending;
+
+  always_comb begin
+    issue_live  = 1'b0;
+    issue_bank  = '0;
+    issue_row   = '0;
+    issue_col   = '0;
+    issue_stamp = '0;
+    issue_left  = '0;
+    if (col_read) begin
+      issue_live  = rd_live[col_rob];
+      issue_bank  = rd_bank[col_rob];
+      issue_row   = rd_row[col_rob];
+      issue_col   = rd_col[col_rob];
+      issue_stamp = {rd_stamp[col_rob], 1'b0};
+      issue_left  = rd_left[col_rob];
+    end else if (col_rmw || col_write) begin
+      issue_live  = wr_live[col_wdb] && wr_staged[col_wdb];
+      issue_bank  = wr_bank[col_wdb];
+      issue_row   = wr_row[col_wdb];
+      issue_col   = wr_col[col_wdb];
+      issue_stamp = {wr_stamp[col_wdb], 1'b1};
+      issue_left  = col_rmw ? stage_merge[col_cand.tag.stage] : wr_left[col_wdb];
+    end
+    older_pending = 1'b0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (rd_live[t] && rd_bank[t] == issue_bank && rd_row[t] == issue_row
+          && rd_col[t] == issue_col && {rd_stamp[t], 1'b0} < issue_stamp) begin
+        older_pending = 1'b1;
+      end
+      if (wr_live[t] && wr_bank[t] == issue_bank && wr_row[t] == issue_row
+          && wr_col[t] == issue_col && {wr_stamp[t], 1'b1} < issue_stamp) begin
+        older_pending = 1'b1;
+      end
+    end
+  end
+
+`endif
+
   logic [ATOMS_PER_LINE-1:0] issue_rest;
   logic                      line_started;
 
@@ -323,7 +408,6 @@ module thb_sched_formal
       wr_bank      <= '0;
       wr_row       <= '0;
       wr_col       <= '0;
-      precedes     <= '0;
       stage_state  <= {STAGES_PER_PC{STAGE_IDLE}};
       stage_wdb    <= '0;
       stage_merge  <= '0;
@@ -361,10 +445,6 @@ module thb_sched_formal
         rd_bank[rd_tag] <= rd_bank_in;
         rd_row[rd_tag]  <= rd_row_in;
         rd_col[rd_tag]  <= rd_req.col;
-        for (int q = 0; q < NUM_REQS; q++) begin
-          precedes[q][rd_tag] <= req_live[q];
-          precedes[rd_tag][q] <= 1'b0;
-        end
       end
       if (wr_fire) begin
         wr_live[wr_tag]   <= 1'b1;
@@ -376,10 +456,6 @@ module thb_sched_formal
         wr_bank[wr_tag]   <= wr_bank_in;
         wr_row[wr_tag]    <= wr_row_in;
         wr_col[wr_tag]    <= wr_req.col;
-        for (int q = 0; q < NUM_REQS; q++) begin
-          precedes[q][NUM_TAGS+wr_tag] <= req_live[q] || (rd_fire && !fwd.valid && q == rd_tag);
-          precedes[NUM_TAGS+wr_tag][q] <= 1'b0;
-        end
       end
 
       // staging
@@ -408,6 +484,40 @@ module thb_sched_formal
       end
     end
   end
+
+  // entry order
+`ifdef SCHED_INVARIANTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      precedes <= '0;
+    end else begin
+      if (rd_fire && !fwd.valid) begin
+        for (int q = 0; q < NUM_REQS; q++) begin
+          precedes[q][rd_tag] <= req_live[q];
+          precedes[rd_tag][q] <= 1'b0;
+        end
+      end
+      if (wr_fire) begin
+        for (int q = 0; q < NUM_REQS; q++) begin
+          precedes[q][NUM_TAGS+wr_tag] <= req_live[q] || (rd_fire && !fwd.valid && q == rd_tag);
+          precedes[NUM_TAGS+wr_tag][q] <= 1'b0;
+        end
+      end
+    end
+  end
+`else
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now      <= '0;
+      rd_stamp <= '0;
+      wr_stamp <= '0;
+    end else begin
+      now <= now + 1'b1;
+      if (rd_fire && !fwd.valid) rd_stamp[rd_tag] <= now;
+      if (wr_fire) wr_stamp[wr_tag] <= now;
+    end
+  end
+`endif
 
   always_comb begin
     for (int k = 0; k < STAGES_PER_PC; k++) begin
