@@ -43,11 +43,11 @@ Properties
        as a limit on the age of each open burst
    * - per-line order and exclusive ownership in the scheduler
      - sched
-     - a table of requests by ROB and WDB slot: each column command belongs to a
-       live request, issues each atom once, keeps line order and the consecutive
-       columns of a line, and each forward and staging load takes a write that owns
-       its slot. ``bank_queued`` names exactly the banks of the requests that have
-       not issued their last column command.
+     - a table of requests by ROB and WDB slot, with their entry order: each
+       column command belongs to a live request, issues each atom once, keeps line
+       order and the consecutive columns of a line, and each forward and staging
+       load takes a write that owns its slot. ``bank_queued`` names exactly the
+       banks of the requests that have not issued their last column command.
 
 The timing table monitor is one module, ``dv/sva/thb_timing_monitor.sv``. The
 formal harness reads its immediate assertions (``FORMAL`` defined) and the
@@ -72,6 +72,7 @@ task                     unit and harness                                  mode 
                          from the last ACT
 ``sched_bmc``            ``thb_sched`` of PC0, free requests on two rows   bounded      9
                          and two columns, free issue
+``sched_prove``          as ``sched_bmc``, with the induction step         k-induction  4
 ``fe_bmc``               ``thb_axi_fe`` with 4-entry buffers, an AXI       bounded      12
                          master within the port rules, up to eight read
                          and three write bursts, a free back end
@@ -82,8 +83,9 @@ task                     unit and harness                                  mode 
                          one write
 =======================  ================================================  ===========  =====
 
-Depths count cycles from the reset cycle. ``timing_deep``, ``timing_prove`` and
-``fe_bound_order`` are not default tasks (see `Limitations`_). The time limit
+Depths count cycles from the reset cycle. ``timing_deep``, ``timing_prove``,
+``sched_prove`` and ``fe_bound_order`` are not default tasks (see
+`Limitations`_). The time limit
 of a task is 900 s in the timing job, 300 s in the refresh job and 600 s in the
 others, so the default tasks take at most 45 minutes on 2 cores. The bounded
 front end tasks run in the ``abc bmc3`` engine, which reaches these depths
@@ -200,6 +202,91 @@ its depth of 9 cycles is set by the selection pipeline: two requests to one
 line pass through insertion, the ready, pick and candidate stages and the two
 column commands of the first, and the second is then woken.
 
+Scheduler invariants
+--------------------
+
+The scheduler harness keeps its request table by ROB and WDB slot, with the
+entry order of the requests, a read ahead of a write of the same cycle. Line
+order, the predecessor of a forwarded read and the older requests of an issued
+line are read from that order. The bounded tasks order requests by an 8-bit
+entry cycle, which cannot wrap within their depth. ``sched_prove`` is built
+with the define ``SCHED_INVARIANTS``, which replaces the entry cycle by an order
+matrix over the 16 slots, set when a request is accepted, so that the order
+holds however long a request waits.
+
+For the induction step the harness also checks the following invariants in
+every cycle, reading the scheduler's state through hierarchical names. They
+are built with ``SCHED_INVARIANTS`` only. Built with the invariants,
+``sched_bmc`` had not passed step 5 of its 9 after 4 minutes, and with the
+order matrix alone it reached its limit of 600 s in step 8, so the bounded
+tasks keep the entry cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - state
+     - invariant
+   * - entry order
+     - a total order over the live requests: antisymmetric and transitive
+   * - request table
+     - a live request has atoms left, its rows and columns are in the harness
+       range, a write's left atoms, full mask and merge mask agree with its
+       atoms and ``ECC_EN``, and a write that holds a staging register has it
+       in MERGE or READY, with no WR issued while it merges
+   * - staging registers
+     - a register in MERGE or READY belongs to a live staged write, and a
+       register in READY has no RMW read left
+   * - queue valid bits
+     - a request is live in the table exactly when one live entry of its queue
+       holds its slot, and no two live entries hold one slot
+   * - queue entries
+     - bank, row, column, atoms and full mask agree with the table, and the
+       left atoms and RMW atoms agree once the issue report of the previous
+       cycle is applied; a write is staged in the queue exactly when the table
+       has it staged or the load is on ``stg_load``, with the same register
+   * - order matrices
+     - each queue's age matrix and the read-write matrix of ``thb_sched_cross``
+       agree with the entry order over live entries
+   * - chain pointers
+     - an entry that does not wait has no older live request to its line; one
+       that waits points at a live entry of its line with no live request of
+       the line between them, or at the entry completing in this cycle when no
+       older request is left; the tail bit is set exactly on the youngest live
+       request of each line; a staged write does not wait
+   * - counters
+     - each queue count equals its number of valid entries, and the queue is
+       ready only below full
+   * - column candidate
+     - its fields agree with its command; it belongs to a live entry with the
+       same slot, bank, row, column and staging register; a first command shows
+       the next atom of the table and has no older live request to its line; a
+       second command is the one the harness expects, with one atom left and no
+       older live request to its line
+   * - issue report
+     - a completing entry is valid
+
+Every invariant about the scheduler's own state is also a concurrent
+assertion at the end of the module that holds the state, and runs in every
+simulation: ``order_transitive``, ``slot_per_entry`` and
+``entry_atoms_consistent`` in ``thb_sched_queue``, ``column_fields_consistent``
+in ``thb_sched_pick`` and ``counts_are_occupancy`` in ``thb_sched``. The
+invariants against the harness table stay in the harness as immediate
+assertions. With ``slot_q`` of a queue entry written as zero on a copy of the
+RTL, ``test_random`` fails on ``slot_per_entry``.
+
+The induction does not close within the time limit. With the harness as it
+was before these invariants, the induction step of ``sched_prove`` at k = 8
+fails at once, from a table that disagrees with the queues. With the
+invariants, the step at k = 4 failed twice from states that the reset cannot
+reach, and each gave an invariant: a write not yet staged with a WR already
+issued (2 minutes), and a second column command whose line had an older live
+request (6 minutes). With both added, the task did not decide within 600 s (bitwuzla) or 1,500 s
+(yices) on a machine under a load average of 30 to 40: the base case stopped at
+step 3 and the induction step at step 2. The scheduler is therefore proved for
+the 9 cycles of ``sched_bmc`` only. Its base case passed the invariants for the
+first 3 cycles in each of these runs.
+
 The front end depth of 12 cycles holds two two-beat reads that fill the
 4-entry ROB and four bursts that then fill the AR queue, with the address
 register live from cycle 3. It also holds a two-beat read from its AR
@@ -293,6 +380,14 @@ default front end tasks under a load average of 40 to 80 they took 197 s,
 The two refresh rows come from a later run of those two tasks alone, after the
 REFSB choice and the round check were added.
 
+The scheduler tasks were run again alone, as ``formal/run.sh`` runs them for
+``make formal`` (SymbiYosys, one job each, two at once), after the invariants
+were added, on the same machine under a load average of 30 to 37.
+``sched_bmc`` passed at depth 9 in 399 s (222 s of processor time) and
+``sched_cover`` reached every case in 378 s (209 s), so the two default
+scheduler tasks take about 7 minutes of one core. ``sched_prove`` did not
+decide, as described under `Scheduler invariants`_.
+
 In an earlier run under a heavier load, ``timing_deep`` (then the default
 timing task) reached step 7 of 10 within its 600 s.
 
@@ -335,7 +430,11 @@ bounded run (``timing_deep``) do not finish within the time limit, so in CI the
 timing table is proved for the first 7 cycles only, which misses the longest
 rule at formal size (the 14-slot WRA to ACT chain) and a second tFAW window.
 The scheduler and front end proofs are bounded and shallow, and neither closes
-by induction. ``fe_bmc`` accepts at most eight read and three write bursts in a
+by induction. The scheduler harness does not check the ownership of a bank by
+its oldest aged request (see Age cap in the interface specification), because
+ages and the age cap are left free.
+
+``fe_bmc`` accepts at most eight read and three write bursts in a
 run, each of one or two beats, with 4-entry front end buffers, and it follows
 them for 12 cycles.
 
