@@ -283,7 +283,8 @@ reach, and each gave an invariant: a write not yet staged with a WR already
 issued (2 minutes), and a second column command whose line had an older live
 request (6 minutes). With both added, the task did not decide within 600 s (bitwuzla) or 1,500 s
 (yices) on a machine under a load average of 30 to 40: the base case stopped at
-step 3 and the induction step at step 2. The scheduler is therefore proved for
+step 3 and the induction step at step 2. At k = 3 with yices, the base case
+stopped at step 2 and the induction step at step 1 for 16 minutes. The scheduler is therefore proved for
 the 9 cycles of ``sched_bmc`` only. Its base case passed the invariants for the
 first 3 cycles in each of these runs.
 
