@@ -202,6 +202,23 @@ its depth of 9 cycles is set by the selection pipeline: two requests to one
 line pass through insertion, the ready, pick and candidate stages and the two
 column commands of the first, and the second is then woken.
 
+The front end depth of 12 cycles holds two two-beat reads that fill the
+4-entry ROB and four bursts that then fill the AR queue, with the address
+register live from cycle 3. It also holds a two-beat read from its AR
+handshake to its last R beat, a two-beat write and its B, and a read of the
+same line and ID after that B. ``fe_bound`` checks the response time as the
+age of each open burst against the limit of the interface specification, with
+D = 3, so 13 + 3 + 4n cycles for a read and 6 + 4n for a write. The master
+never holds RREADY or BREADY low for two cycles while a response is offered,
+and the back end takes a request at the latest in the cycle after it is
+offered and returns each line within 3 cycles of taking it. Its depth of 28
+cycles holds the limit of a two-beat read whose AR handshake is in cycle 3,
+the earliest one (24 cycles), and that of a two-beat write. With a limit cut
+to 1 + 3 + 4n cycles on a copy of the harness, the task fails at step 12.
+``fe_bound_order`` holds two single-beat reads, so that the line of the
+younger one can return first, and its depth of 30 cycles holds the limit of
+the second read when the AR handshakes are in cycles 3 and 4.
+
 Scheduler invariants
 --------------------
 
@@ -281,29 +298,13 @@ fails at once, from a table that disagrees with the queues. With the
 invariants, the step at k = 4 failed twice from states that the reset cannot
 reach, and each gave an invariant: a write not yet staged with a WR already
 issued (2 minutes), and a second column command whose line had an older live
-request (6 minutes). With both added, the task did not decide within 600 s (bitwuzla) or 1,500 s
-(yices) on a machine under a load average of 30 to 40: the base case stopped at
-step 3 and the induction step at step 2. At k = 3 with yices, the base case
-stopped at step 2 and the induction step at step 1 for 16 minutes. The scheduler is therefore proved for
-the 9 cycles of ``sched_bmc`` only. Its base case passed the invariants for the
-first 3 cycles in each of these runs.
-
-The front end depth of 12 cycles holds two two-beat reads that fill the
-4-entry ROB and four bursts that then fill the AR queue, with the address
-register live from cycle 3. It also holds a two-beat read from its AR
-handshake to its last R beat, a two-beat write and its B, and a read of the
-same line and ID after that B. ``fe_bound`` checks the response time as the
-age of each open burst against the limit of the interface specification, with
-D = 3, so 13 + 3 + 4n cycles for a read and 6 + 4n for a write. The master
-never holds RREADY or BREADY low for two cycles while a response is offered,
-and the back end takes a request at the latest in the cycle after it is
-offered and returns each line within 3 cycles of taking it. Its depth of 28
-cycles holds the limit of a two-beat read whose AR handshake is in cycle 3,
-the earliest one (24 cycles), and that of a two-beat write. With a limit cut
-to 1 + 3 + 4n cycles on a copy of the harness, the task fails at step 12.
-``fe_bound_order`` holds two single-beat reads, so that the line of the
-younger one can return first, and its depth of 30 cycles holds the limit of
-the second read when the AR handshakes are in cycles 3 and 4.
+request (6 minutes). With both added, the task did not decide within 600 s
+(bitwuzla) or 1,500 s (yices) on a machine under a load average of 30 to 40:
+the base case stopped at step 3 and the induction step at step 2. At k = 3
+with yices, the base case stopped at step 2 and the induction step at step 1
+for 16 minutes. The scheduler is therefore proved for the 9 cycles of
+``sched_bmc`` only. The base case at k = 4 passed the invariants for the first
+3 cycles in each of these runs.
 
 Simulation
 ----------
