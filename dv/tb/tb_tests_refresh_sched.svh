@@ -558,36 +558,137 @@ task test_dr30_refsb_behind_acts();
       "refresh debt of PC0 reached %0d, POSTPONE %0d", rules.max_debt_seen[0], refresh_postpone));
 endtask
 
-// DR-31: per-bank mode with the largest tRFCSB the register holds. Banks b and c are opened
-// first, so that the closed banks take the round and b and c are owed last, as open free banks.
-// Every other bank then gets a read, so that it is busy or open when the next round starts. The
-// bank of the last REFSB sits out the first pick, which leaves b as the only closed free bank,
-// and its REFSB waits tRFCSB from its previous one. The checker fails a debt past POSTPONE and a
-// bank refreshed twice in one round.
-function int refsb_repeats(int pc);
-  int count;
-  count = 0;
-  for (int i = 2; i < refresh_banks[pc].size(); i++)
-  if (refresh_banks[pc][i] >= 0 && refresh_banks[pc][i] == refresh_banks[pc][i-2] &&
-      refresh_banks[pc][i-1] != refresh_banks[pc][i])
-    count++;
-  return count;
+// DR-31: per-bank mode with the largest tRFCSB that the register rules allow. Banks b and c are
+// opened first, so that the closed banks take the round and b and c are owed last, as open free
+// banks. Every other bank then gets a read and stays open, so that at the first pick of the next
+// round b is the only closed free bank while still inside its tRFCSB, and the REFSB must go to an
+// open bank instead. The interval is shortened where that lets the tRFCSB rule, not the width of
+// the field, set the limit.
+typedef struct {
+  longint slot;
+  int bank;
+  bit round_start;
+  bit case_built;
+} refsb_record_t;
+
+refsb_record_t refsb_log[NUM_PC][$];
+int lowest_debt[NUM_PC];
+
+// U of the per-bank mode, in slots
+function int urgency_bound();
+  int write_close;
+  write_close = timing.tccd + ((timing.trtp > timing.wl + 2 + timing.twr) ?
+      timing.trtp : timing.wl + 2 + timing.twr);
+  return ((timing.tras > write_close) ? timing.tras : write_close) + timing.trp + timing.trrefd +
+      timing.tccd + 17;
 endfunction
 
+function longint shortest_interval();
+  longint shortest;
+  shortest = -1;
+  for (int code = 0; code < NUM_TEMP_CODES; code++)
+  if (shortest < 0 || rules.interval_slots(TEMP_WIDTH'(code)) < shortest)
+    shortest = rules.interval_slots(TEMP_WIDTH'(code));
+  return shortest;
+endfunction
+
+function bit bank_busy(int pc, int bank);
+  foreach (order.reads[pc][i]) if (order.reads[pc][i].location.bank == bank) return 1'b1;
+  foreach (order.writes[pc][i]) if (order.writes[pc][i].location.bank == bank) return 1'b1;
+  return 1'b0;
+endfunction
+
+// REFSBs as they reach the PHY, with the bank state that the first pick of a round saw
+task watch_refsb(ref bit running);
+  longint open_cycle[NUM_PC][BANK_LIMIT];
+  int held[NUM_PC];
+  open_cycle = '{default: -1};
+  held = '{default: 0};
+  lowest_debt = '{default: 0};
+  for (int pc = 0; pc < NUM_PC; pc++) refsb_log[pc].delete();
+  while (running) begin
+    @(negedge vif.clk);
+
+    // a debt below the limit for one cycle is an increment that the checker makes a cycle late
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (rules.debt[pc] < -refresh_pull_in) held[pc]++;
+      else held[pc] = 0;
+      if (held[pc] > 1 && rules.debt[pc] < lowest_debt[pc]) lowest_debt[pc] = rules.debt[pc];
+    end
+
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      thb_row_slot_t command;
+      refsb_record_t record;
+      int pc;
+      command = vif.phy_req.row[s];
+      if (command.cmd != ROW_REFSB) continue;
+      pc = int'(command.pc);
+      record.slot = 2 * longint'(cycle) + s;
+      record.bank = int'(command.bank);
+      record.round_start = 1'b1;
+      for (int b = 0; b < num_banks; b++)
+      if (rules.refreshed_in_round[pc][b]) record.round_start = 1'b0;
+      record.case_built = 1'b0;
+
+      // the round ended b, c and the REFSB went elsewhere while b was closed, free and inside
+      // its tRFCSB, with every other bank open or busy
+      if (record.round_start && refsb_log[pc].size() >= 2) begin
+        int bank_b;
+        int bank_c;
+        bit others;
+        bank_b = refsb_log[pc][$-1].bank;
+        bank_c = refsb_log[pc][$].bank;
+        others = 1'b1;
+        for (int b = 0; b < num_banks; b++)
+        if (b != bank_b && b != bank_c && b != record.bank && !rules.open[pc][b] && !bank_busy(
+                pc, b
+            ))
+          others = 1'b0;
+        record.case_built = bank_b != bank_c && record.bank != bank_b &&
+            record.slot < refsb_log[pc][$-1].slot + timing.trfcsb && !rules.open[pc][bank_b] &&
+            !bank_busy(pc, bank_b) && others &&
+            open_cycle[pc][record.bank] > refsb_log[pc][$].slot / 2;
+        $display(
+            "first REFSB of a round on PC%0d: bank %0d in cycle %0d, round ended %0d, %0d, bank %0d %0d slots after its REFSB (tRFCSB %0d), other banks open or busy %0d, case built %0d",
+            pc, record.bank, record.slot / 2, bank_b, bank_c, bank_b,
+            record.slot - refsb_log[pc][$-1].slot, timing.trfcsb, others, record.case_built);
+      end
+      refsb_log[pc].push_back(record);
+    end
+
+    for (int pc = 0; pc < NUM_PC; pc++)
+    for (int b = 0; b < num_banks; b++) if (rules.open[pc][b]) open_cycle[pc][b] = longint'(cycle);
+  end
+endtask
+
 task test_dr31_refsb_round();
+  int field_limit;
+  int rule_limit;
+  int interval;
   int bank_b;
   int bank_c;
   int owed;
   int waited;
-  int repeats;
+  int cases;
   bit running;
   string what;
-  what = "per-bank round ending b, c with tRFCSB 1023";
   default_settings();
   refresh_per_bank = 1'b1;
   refresh_postpone = 1;
   refresh_pull_in = 0;
-  timing.trfcsb = 1023;
+
+  // tRFCSB + 2 <= (NUM_BANKS - 1) x the shortest interval, with U below that interval
+  field_limit = (1 << LONG_TIMING_WIDTH) - 1;
+  interval = (field_limit + 2) / (num_banks - 1);
+  if (interval > urgency_bound()) timing.trefi = interval << $clog2(num_banks);
+  rule_limit = (num_banks - 1) * int'(shortest_interval()) - 2;
+  timing.trfcsb = (rule_limit < field_limit) ? rule_limit : field_limit;
+  what = $sformatf("per-bank round ending b, c with tRFCSB %0d", timing.trfcsb);
+  $display(
+      "%s: %0d banks, tREFI %0d, shortest interval %0d, U %0d, tRFCSB limit %0d by the register rule and %0d by the field",
+      what, num_banks, timing.trefi, shortest_interval(), urgency_bound(), rule_limit, field_limit);
+  expect_true(urgency_bound() < shortest_interval(), {what, ": U is not below the interval"});
+
   apply_reset(10);
   initialize();
   order.start(age_cap, 1'b0);
@@ -596,6 +697,7 @@ task test_dr31_refsb_round();
   worst_debt = '{default: 0};
   fork
     track_debt(running);
+    watch_refsb(running);
   join_none
   bank_b = 3;
   bank_c = num_banks - 3;
@@ -620,61 +722,91 @@ task test_dr31_refsb_round();
       owed == 2 && !rules.refreshed_in_round[0][bank_b] && !rules.refreshed_in_round[0][bank_c], {
       what, ": the round never came down to b and c"});
 
-  // busy or open every other bank
+  // open every other bank
   for (int b = 0; b < num_banks; b++)
     if (b != bank_b && b != bank_c) read_line(line_address(1'b0, b, 70, 0), 4);
 
-  // the new round's first pick, then two more intervals of debt
-  waited  = 0;
-  repeats = 0;
-  while (waited < 8 * interval_cycles() && repeats == 0) begin
-    @(posedge vif.clk);
-    waited++;
-    repeats = refsb_repeats(0);
-  end
-  repeat (2 * interval_cycles()) @(posedge vif.clk);
+  // three more rounds, so that b is refreshed again
+  repeat (3 * num_banks * interval_cycles()) @(posedge vif.clk);
   wait_idle(4000, what);
   running = 1'b0;
+  @(negedge vif.clk);
 
-  foreach (refresh_banks[0][i])
+  foreach (refsb_log[0][i])
     $display(
         "%s: REFSB %0d of PC0 to bank %0d in cycle %0d",
         what,
         i,
-        refresh_banks[0][i],
-        refresh_slots[0][i] / 2
+        refsb_log[0][i].bank,
+        refsb_log[0][i].slot / 2
     );
 
-  // each whole round of REFSBs refreshes every bank once
+  // no REFSB inside tRFCSB of the previous one to its bank
+  for (int pc = 0; pc < NUM_PC; pc++)
+    foreach (refsb_log[pc][i])
+      for (int k = i - 1; k >= 0; k--)
+        if (refsb_log[pc][k].bank == refsb_log[pc][i].bank) begin
+          expect_true(refsb_log[pc][i].slot - refsb_log[pc][k].slot >= timing.trfcsb, $sformatf(
+                      "%s: REFSB to bank %0d of PC%0d in slot %0d, %0d slots after the previous one, tRFCSB %0d",
+                      what,
+                      refsb_log[pc][i].bank,
+                      pc,
+                      refsb_log[pc][i].slot,
+                      refsb_log[pc][i].slot - refsb_log[pc][k].slot,
+                      timing.trfcsb
+                      ));
+          break;
+        end
+
+  // each whole round refreshes every bank once
   for (int pc = 0; pc < NUM_PC; pc++) begin
+    int first;
     int rounds;
-    rounds = refresh_banks[pc].size() / num_banks;
-    for (int r = 0; r < rounds; r++) begin
+    first  = -1;
+    rounds = 0;
+    foreach (refsb_log[pc][i]) if (refsb_log[pc][i].round_start && first < 0) first = i;
+    expect_true(first == 0, $sformatf("%s: PC%0d logged REFSBs before its first round", what, pc));
+    for (
+        int start = first;
+        start >= 0 && start + num_banks <= refsb_log[pc].size();
+        start += num_banks
+    ) begin
       bit seen[BANK_LIMIT];
       int missing;
       seen = '{default: 1'b0};
-      for (int i = 0; i < num_banks; i++) seen[refresh_banks[pc][r*num_banks+i]] = 1'b1;
+      for (int i = 0; i < num_banks; i++) seen[refsb_log[pc][start+i].bank] = 1'b1;
       missing = 0;
       for (int b = 0; b < num_banks; b++) if (!seen[b]) missing++;
-      expect_true(missing == 0, $sformatf(
-                  "%s: round %0d of PC%0d left %0d banks unrefreshed", what, r, pc, missing));
+      expect_true(missing == 0 && refsb_log[pc][start].round_start, $sformatf(
+                  "%s: round %0d of PC%0d left %0d banks unrefreshed", what, rounds, pc, missing));
+      rounds++;
     end
+    expect_true(rounds >= 3, $sformatf("%s: only %0d whole rounds on PC%0d", what, rounds, pc));
   end
 
+  // the case was built
+  cases = 0;
+  foreach (refsb_log[0][i]) if (refsb_log[0][i].case_built) cases++;
   $display(
-      "%s: b %0d, c %0d, REFSBs on PC0 %0d, repeats across a round boundary PC0 %0d PC1 %0d, worst debt %0d (checker %0d), POSTPONE %0d",
-      what, bank_b, bank_c, refresh_banks[0].size(), refsb_repeats(0), refsb_repeats(1),
-      worst_debt[0], rules.max_debt_seen[0], refresh_postpone);
-  expect_true(refsb_repeats(0) > 0, {
-              what, ": no REFSB pattern b, c, b on PC0, so the case was not built"});
+      "%s: b %0d, c %0d, REFSBs on PC0 %0d, first picks with b closed, free and inside tRFCSB %0d, debt PC0 %0d to %0d (checker %0d), PC1 %0d to %0d, POSTPONE %0d, PULL_IN %0d",
+      what, bank_b, bank_c, refsb_log[0].size(), cases, lowest_debt[0], worst_debt[0],
+      rules.max_debt_seen[0], lowest_debt[1], worst_debt[1], refresh_postpone, refresh_pull_in);
+  expect_true(cases > 0, {
+              what,
+              ": no round started while its second last bank was closed, free and inside tRFCSB with every other bank open or busy, so the case was not built"
+              });
   for (int pc = 0; pc < NUM_PC; pc++)
-    expect_true(rules.max_debt_seen[pc] <= refresh_postpone && worst_debt[pc] <= refresh_postpone,
-                $sformatf(
-                "%s: refresh debt of PC%0d reached %0d, POSTPONE %0d",
-                what,
-                pc,
-                rules.max_debt_seen[pc],
-                refresh_postpone
-                ));
+    expect_true(
+        rules.max_debt_seen[pc] <= refresh_postpone && worst_debt[pc] <= refresh_postpone &&
+                lowest_debt[pc] >= -refresh_pull_in,
+        $sformatf(
+        "%s: refresh debt of PC%0d from %0d to %0d, POSTPONE %0d, PULL_IN %0d",
+        what,
+        pc,
+        lowest_debt[pc],
+        rules.max_debt_seen[pc],
+        refresh_postpone,
+        refresh_pull_in
+        ));
   check_device_image();
 endtask
