@@ -471,10 +471,11 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        which needs about 100 cycles at formal size. With the fix the
        round ending b (bank 3) and c (bank 13) started again at bank 11, b
        followed 618 cycles after its previous REFSB, past its tRFCSB, and the
-       worst debt was 1 against ``POSTPONE`` 1. The test still fails its own
-       check that a b, c, b pattern occurs, which the rule now forbids, and is
-       listed as a known issue. Write and read streaming with per-bank refresh
-       stayed at 96.7% and 99.6%.
+       worst debt was 1 against ``POSTPONE`` 1. The test now sets tRFCSB to the
+       largest value that the register rule allows, checks that the first pick
+       of a round passes over b while b is inside its tRFCSB, and passes.
+       Write and read streaming with per-bank refresh stayed at 96.7% and
+       99.6%.
      - ``test_dr31_refsb_round``, the assertions ``refsb_history``,
        ``per_bank_start_after_rfcsb`` and ``target_outside_rfcsb`` in every
        top-level test. The refresh-debt proof (``refresh_prove`` and

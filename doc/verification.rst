@@ -135,13 +135,18 @@ test_review_stress      2,000 operations per seed, with the settings  the respon
                         write bursts go to three rows of two banks
                         of each pseudo-channel, and a third of the
                         reads go to a line that a pending read holds
-test_dr31_refsb_round   per-bank refresh, tRFCSB 1023 (the largest    the REFSB banks b, c, b in a row on PC0, the
-                        value of its field), ``POSTPONE`` 1,          debt never past ``POSTPONE``, and every whole
-                        ``PULL_IN`` 0. Banks b and c are opened       round of REFSBs refreshing each bank once
-                        first, so they are owed last in the round,
-                        and then every other bank gets a read, so
-                        that b is the only closed free bank at the
-                        first pick of the next round
+test_dr31_refsb_round   per-bank refresh, ``POSTPONE`` 1,             no REFSB within tRFCSB of the previous REFSB
+                        ``PULL_IN`` 0, tRFCSB at the largest value    to its bank, the debt within ``-PULL_IN`` and
+                        that the field and the register rule allow,   ``POSTPONE``, every whole round of REFSBs
+                        with tREFI shortened where that lets the      refreshing each bank once, and that the case
+                        rule set the limit (1,018 slots at a          was built: a first REFSB of a round went to
+                        per-bank interval of 68 with 16 banks).       another bank while the bank b of the round's
+                        Banks b and c are opened first, so they are   second last REFSB was closed, free and inside
+                        owed last in the round, and then every        its tRFCSB, and every other bank but c was
+                        other bank gets a read and stays open, so     open or busy
+                        that b, still inside its tRFCSB, is the
+                        only closed free bank at the first pick of
+                        the next round
 ======================  ============================================  ==============================================
 
 The stress test runs on eight seeds in ``dv/tests.txt``: seeds 1 to 4 on the
@@ -183,19 +188,28 @@ Both bound checks were run once on seed 1 with the bounds tightened in a copy of
 the testbench, the age cap bound by 40 cycles and the read response bound by
 200 cycles. Each then failed, on 2 requests and on 4 bursts.
 
+``test_dr31_refsb_round`` was run with ``dv/run_tests.sh`` on seeds 1 to 3 of
+the default build (16 banks) and on seed 1 with ``NUM_BANKS`` 8 and 32, where
+tRFCSB is 1,018, 1,020 and 1,023 slots. Each run built the case once and passed,
+with a worst debt of 1 on each pseudo-channel against a ``POSTPONE`` of 1. On
+the default build the closest REFSBs to one bank were 1,075 slots apart. Only
+the default build is listed in ``dv/tests.txt``. With its tRFCSB check tightened
+by 64 slots in a copy of the testbench, the default run failed on 16 REFSBs. Run
+in a copy against the controller as it was before a bank inside its tRFCSB was
+kept out of the pick, it failed, with the debt of PC0 past ``POSTPONE`` from
+cycle 775 and at 14 when the run stopped after 20 errors.
+
 Run alone with ``dv/run_tests.sh`` and 2 jobs, the eight stress runs took 342 s,
 each from 46 s (``QUEUE_DEPTH`` 16) to 107 s (``NUM_BANKS`` 32). In one run of
 ``make test`` with ``JOBS=2`` on a heavily loaded machine they took 61 s to
 129 s each, and the target took 2,576 s for 114 runs.
 
-Two runs fail on the current RTL and are listed in ``dv/known_issues.txt``.
-``test_dr31_refsb_round`` builds the round b, c, b, and the second REFSB to b
-waits tRFCSB after the first, so the debt of PC0 reaches 4 against a
-``POSTPONE`` of 1. The stress run with seed 8 and ``QUEUE_DEPTH`` 64 finds 28
-requests past the age cap bound, the worst by 196 cycles. In one of them a read
-of bank 6, aged and the oldest request of its pseudo-channel from cycle 4104,
-issues in cycle 4330 against a bound of 4187, while six younger writes to two
-other rows of its bank issue first.
+One run fails on the current RTL and is listed in ``dv/known_issues.txt``. The
+stress run with seed 8 and ``QUEUE_DEPTH`` 64 finds 28 requests past the age cap
+bound, the worst by 196 cycles. In one of them a read of bank 6, aged and the
+oldest request of its pseudo-channel from cycle 4104, issues in cycle 4330
+against a bound of 4187, while six younger writes to two other rows of its bank
+issue first.
 
 Line and branch coverage
 ------------------------
