@@ -192,8 +192,8 @@ the testbench, the age cap bound by 40 cycles and the read response bound by
 the default build (16 banks) and on seed 1 with ``NUM_BANKS`` 8 and 32, where
 tRFCSB is 1,018, 1,020 and 1,023 slots. Each run built the case once and passed,
 with a worst debt of 1 on each pseudo-channel against a ``POSTPONE`` of 1. On
-the default build the closest REFSBs to one bank were 1,075 slots apart. Only
-the default build is listed in ``dv/tests.txt``. With its tRFCSB check tightened
+the default build the closest REFSBs to one bank were 1,075 slots apart. ``dv/tests.txt`` lists seed 1 of
+the default, 8-bank and 32-bank builds. With its tRFCSB check tightened
 by 64 slots in a copy of the testbench, the default run failed on 16 REFSBs. Run
 in a copy against the controller as it was before a bank inside its tRFCSB was
 kept out of the pick, it failed, with the debt of PC0 past ``POSTPONE`` from
