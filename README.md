@@ -144,6 +144,13 @@ Each line is a failing check, a missed target, a weakness found by a probe or a 
 - `test_review_stress` sends no read to a line that a pending read already holds, because the testbench's order
   monitor charges a forwarded read with the commands of a younger read of the same line. The stress test checks
   the response-time bound of every response, not the age-cap bound L.
+- `test_review_stress` with seed 8 and QUEUE_DEPTH = 64 fails its age-cap check (`make test`: 28 requests past L,
+  the worst by 196 cycles). The testbench takes a read's entry cycle as 2 cycles after its AR handshake, but under
+  this load read lines wait for reorder-buffer slots. In a copy of the run that logged the scheduler's entry cycles,
+  597 of 1,679 read lines entered later than that estimate, by up to 850 cycles, and with the logged entry cycles all
+  3,259 requests met L, with 30 cycles to spare at worst. The specification (Selection order) gives the limits on a
+  read's entry cycle. An estimate taken from the upper limit, from the AR and R handshakes alone, also met L on every
+  request in that copy, and the testbench does not use it yet.
 - The fairness and order checks of the testbench read the candidate and legality signals between units, because
   "offered" is not visible at the ports. In the gate-level run the offer monitor gets empty nets, so the fairness
   check does nothing there. The packer assertion `a_act_ahead_of_pre` checks slot 0 only.
