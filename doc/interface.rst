@@ -768,13 +768,14 @@ at least 1 cycle after its W handshake, later when its path is backed up.
 The read path waits for the reorder buffer and for the read queue. Every read
 beat, a refused one included, takes one of the 64 slots of the reorder buffer
 in AR and beat order, and its line request is offered in the cycle after. A
-slot is released when its beat leaves for R, no later than the beat's R
-handshake and at most 3 beats ahead of it. Counting read beats from reset, beat
-k therefore enters at least 2 cycles after the R handshake of beat k - 67.
-While the read queue of its pseudo-channel has room, it also enters no later
-than the latest of 2 cycles after its AR handshake, 1 cycle after the entry of
-the read line before it, and 1 cycle after the R handshake of beat k - 64. With
-a full reorder buffer, E can therefore come long after the AR handshake.
+slot is released when its beat leaves for R, and at most 3 beats have left
+their slots without having had their R handshake. Counting read beats and R
+handshakes from reset, read beat k therefore enters at least 2 cycles after the
+R handshake numbered k - 67. While the read queue of its pseudo-channel has
+room, it also enters no later than the latest of 2 cycles after its AR
+handshake, 1 cycle after the entry of the read line before it, and 1 cycle
+after the R handshake numbered k - 64. With a full reorder buffer, E can
+therefore come long after the AR handshake.
 
 Request A is older than request B when A entered in an earlier cycle, or in the
 same cycle as a read with B a write. Between two reads, and between two writes,
