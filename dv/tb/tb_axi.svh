@@ -44,8 +44,10 @@ always @(posedge clk) begin
   if (!rst_n) begin
     env.ar_busy = 1'b0;
     ar_valid <= 1'b0;
+    env.ar_log.delete();
   end else begin
     if (env.ar_busy && axi_rsp.ar_ready === 1'b1) begin
+      env.ar_log.push_back(ar_current);
       model.read_accepted(ar_current, cycle);
       order.accepted(ar_current, cycle);
       if (rules.measure_acts) begin
@@ -126,6 +128,7 @@ always @(posedge clk) begin
     b_ready <= 1'b0;
     r_stalled = 1'b0;
     b_stalled = 1'b0;
+    env.r_handshakes.delete();
   end else begin
     if (r_stalled) begin
       expect_true(axi_rsp.r_valid === 1'b1 && axi_rsp.r == r_held,
@@ -141,6 +144,7 @@ always @(posedge clk) begin
       model.check_r(int'(axi_rsp.r.id), axi_rsp.r.data, axi_rsp.r.resp, axi_rsp.r.last, cycle);
       if (finished != null && finished.beats_seen > finished.len) order.read_done(finished, cycle);
       env.r_beats++;
+      env.r_handshakes.push_back(longint'(cycle));
       r_stalled = 1'b0;
     end else begin
       r_stalled = (axi_rsp.r_valid === 1'b1);

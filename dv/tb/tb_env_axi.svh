@@ -19,6 +19,10 @@ longint unsigned aw_count = 0;
 longint unsigned data_slots = 0;
 longint unsigned release_cycle = 0;
 
+// read bursts and R handshakes since reset, for the entry limits of read lines
+tb_burst ar_log[$];
+longint r_handshakes[$];
+
 // drop everything the bench holds for the AXI port
 function void flush_axi();
   ar_queue.delete();

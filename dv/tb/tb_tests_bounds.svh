@@ -318,34 +318,124 @@ task aged_first_command(tb_line_request request, longint entry, string what, bit
               ));
 endtask
 
-// The entry cycle E is not seen at the ports. It is estimated as the earliest cycle that they
-// allow: 2 cycles after the AR handshake of a read line and 1 after the W handshake of a write
-// beat, with one request a cycle on each path. The estimate holds while the schedulers take
-// every request at once.
-function void estimate_entries(ref tb_line_request all[$]);
-  longint read_path;
-  longint write_path;
-  read_path  = -1;
-  write_path = -1;
-  all.sort with (item.sequence_number);
-  foreach (all[i]) begin
-    longint entry;
-    if (all[i].is_write) begin
-      if (all[i].beat >= all[i].burst.w_cycles.size()) begin
-        fail_check($sformatf(
-                   "write line %h: no W handshake recorded for beat %0d", all[i].line, all[i].beat
-                   ));
+int room_holds;
+
+// The ports show the entry cycle E only within limits, so every request gets an interval
+// [entry_low, entry_high] that holds E. A read line is bounded by the reorder buffer, counted by
+// read beats and R handshakes since reset. A write has no upper limit in the specification, so
+// it is taken to enter 1 cycle after its W handshake while the write queue has room.
+function void bound_entries();
+  int first_beat[tb_burst];
+  tb_line_request read_by_beat[int];
+  tb_line_request held[NUM_PC][$];
+  tb_line_request writes[$];
+  int beats;
+  longint low_path[NUM_PC];
+  longint high_path;
+
+  // beat numbers of the read lines
+  room_holds = 0;
+  beats = 0;
+  foreach (ar_log[i]) begin
+    first_beat[ar_log[i]] = beats;
+    beats += int'(ar_log[i].len) + 1;
+  end
+  for (int pc = 0; pc < NUM_PC; pc++) begin
+    low_path[pc] = -1;
+    foreach (order.requests[pc][i]) begin
+      tb_line_request request;
+      request = order.requests[pc][i];
+      if (request.is_write) writes.push_back(request);
+      else if (!first_beat.exists(request.burst))
+        fail_check($sformatf("read line %h: AR handshake not logged since reset", request.line));
+      else read_by_beat[first_beat[request.burst]+request.beat] = request;
+    end
+  end
+
+  // read beats in AR and beat order, refused and forwarded ones included
+  high_path = -1;
+  foreach (ar_log[i]) begin
+    for (int beat = 0; beat <= ar_log[i].len; beat++) begin
+      int k;
+      longint low;
+      longint high;
+      tb_line_request request;
+      k = first_beat[ar_log[i]] + beat;
+      low = longint'(ar_log[i].t_request) + 2;
+      high = low;
+      if (k >= 67) begin
+        if (k - 67 < r_handshakes.size()) begin
+          if (r_handshakes[k-67] + 2 > low) low = r_handshakes[k-67] + 2;
+        end else if (read_by_beat.exists(k))
+          fail_check($sformatf(
+                     "read line %h: beat %0d entered before R handshake %0d",
+                     read_by_beat[k].line,
+                     k,
+                     k - 67
+                     ));
+      end
+      if (high_path + 1 > high) high = high_path + 1;
+      if (k >= 64 && k - 64 < r_handshakes.size() && r_handshakes[k-64] + 1 > high)
+        high = r_handshakes[k-64] + 1;
+      if (!read_by_beat.exists(k)) begin
+        high_path = high;
         continue;
       end
-      entry = all[i].burst.w_cycles[all[i].beat] + 1;
-      if (entry <= write_path) entry = write_path + 1;
-      write_path = entry;
-    end else begin
-      entry = longint'(all[i].burst.t_request) + 2;
-      if (entry <= read_path) entry = read_path + 1;
-      read_path = entry;
+      request = read_by_beat[k];
+
+      // reads of a PC enter in AR order
+      if (low_path[request.location.pc] > low) low = low_path[request.location.pc];
+      low_path[request.location.pc] = low;
+
+      // the upper limit only holds while the read queue has room
+      high = hold_for_room(held[request.location.pc], high);
+      high_path = high;
+      request.entry_low = low;
+      request.entry_high = high;
+      if (!request.forwarded && request.last_slot >= 0)
+        held[request.location.pc].push_back(request);
     end
-    all[i].entry_estimate = entry;
+  end
+
+  // writes, one W handshake a cycle in order
+  writes.sort with (item.sequence_number);
+  for (int pc = 0; pc < NUM_PC; pc++) held[pc].delete();
+  high_path = -1;
+  foreach (writes[i]) begin
+    longint low;
+    if (writes[i].beat >= writes[i].burst.w_cycles.size()) begin
+      fail_check(
+          $sformatf(
+          "write line %h: no W handshake recorded for beat %0d", writes[i].line, writes[i].beat));
+      continue;
+    end
+    low = writes[i].burst.w_cycles[writes[i].beat] + 1;
+    writes[i].entry_low = low;
+    writes[i].entry_high =
+        hold_for_room(held[writes[i].location.pc], (high_path + 1 > low) ? high_path + 1 : low);
+    high_path = writes[i].entry_high;
+    if (writes[i].last_slot >= 0) held[writes[i].location.pc].push_back(writes[i]);
+  end
+endfunction
+
+// First cycle from start in which the queue surely has room. An earlier request may hold an entry
+// from its entry_low on. The release of an entry is not given at the ports, so an entry counts
+// as held until 2 cycles after its last column command, which can only delay the limit.
+function longint hold_for_room(ref tb_line_request held[$], input longint start);
+  longint now;
+  now = start;
+  forever begin
+    int taken;
+    taken = 0;
+    for (int i = held.size() - 1; i >= 0; i--) begin
+      if (held[i].last_slot / 2 + 2 < now) held.delete(i);
+      else if (held[i].entry_low <= now) taken++;
+    end
+    if (taken < queue_depth) begin
+      if (now > start) room_holds++;
+      return now;
+    end
+    now++;
   end
 endfunction
 
@@ -356,51 +446,44 @@ function longint first_command_slot(tb_line_request request);
   return request.first_slot;
 endfunction
 
-// The age cap bound L on every request that the monitor followed. The count starts at the later
-// of cycle E + AGE_CAP and the last column command of every request of the PC that may have
-// entered before it, and each refresh on the way adds U as in aged_first_command. Forwarded
-// reads are not requests and are left out.
+// The age cap bound L on every request that the monitor followed, with E known only within its
+// limits. Every request that may have entered first counts as older, so its last column command
+// can start the count, and the count starts no earlier than entry_high + AGE_CAP. Both choices
+// can only lengthen the bound. Refreshes count from the earliest start that the limits allow,
+// because each one adds U. Forwarded reads are not requests and are left out.
 task check_age_caps(string what, bit per_bank);
-  tb_line_request all[$];
   int checked;
   int aged_waits;
   int late;
   longint worst;
+  longint widest;
   checked = 0;
   aged_waits = 0;
   late = 0;
   worst = -1000000;
-  for (int pc = 0; pc < NUM_PC; pc++)
-    foreach (order.requests[pc][i]) all.push_back(order.requests[pc][i]);
-  estimate_entries(all);
+  widest = 0;
+  bound_entries();
   for (int pc = 0; pc < NUM_PC; pc++) begin
     tb_line_request by_entry[$];
-    longint done_ahead[$];
-    longint running;
     foreach (order.requests[pc][i])
     if (!order.requests[pc][i].forwarded) by_entry.push_back(order.requests[pc][i]);
-    by_entry.sort with (item.entry_estimate);
-
-    // latest last column command among the requests ahead in entry order
-    running = -1;
-    foreach (by_entry[i]) begin
-      done_ahead.push_back(running);
-      if (by_entry[i].last_slot / 2 > running) running = by_entry[i].last_slot / 2;
-    end
+    by_entry.sort with (item.entry_low);
 
     foreach (by_entry[i]) begin
       tb_line_request request;
       longint settled;
+      longint surely_settled;
       longint aged;
       longint start;
+      longint earliest_start;
       longint first_cycle;
       longint bound;
       int refreshes;
       int own_bank;
       request = by_entry[i];
-      if (first_command_slot(request) < 0) begin
+      if (first_command_slot(request) < 0 || request.entry_low < 0) begin
         fail_check($sformatf(
-                   "%s: %s of line %h (request %0d) never issued",
+                   "%s: %s of line %h (request %0d) never issued or has no entry limits",
                    what,
                    request.is_write ? "write" : "read",
                    request.line,
@@ -408,18 +491,30 @@ task check_age_caps(string what, bit per_bank);
                    ));
         continue;
       end
+      if (request.entry_high - request.entry_low > widest)
+        widest = request.entry_high - request.entry_low;
 
-      // requests that may have entered in the next cycle count as older too
-      settled = done_ahead[i];
-      for (
-          int k = i + 1;
-          k < by_entry.size() && by_entry[k].entry_estimate <= request.entry_estimate + 1;
-          k++
-      )
-      if (by_entry[k].last_slot / 2 > settled) settled = by_entry[k].last_slot / 2;
+      // older requests, possibly and surely
+      settled = -1;
+      surely_settled = -1;
+      foreach (by_entry[k]) begin
+        tb_line_request other;
+        other = by_entry[k];
+        if (other.entry_low > request.entry_high) break;
+        if (k == i) continue;
+        if (other.entry_low < request.entry_high || (!other.is_write && request.is_write)) begin
+          if (other.last_slot / 2 > settled) settled = other.last_slot / 2;
+        end
+        if (other.entry_high < request.entry_low ||
+            (other.entry_high == request.entry_low && !other.is_write && request.is_write)) begin
+          if (other.last_slot / 2 > surely_settled) surely_settled = other.last_slot / 2;
+        end
+      end
 
-      aged = request.entry_estimate + age_cap;
+      aged = request.entry_high + age_cap;
       start = (settled > aged) ? settled : aged;
+      earliest_start = request.entry_low + age_cap;
+      if (surely_settled > earliest_start) earliest_start = surely_settled;
       first_cycle = first_command_slot(request) / 2;
       checked++;
       if (first_cycle > aged) aged_waits++;
@@ -429,7 +524,7 @@ task check_age_caps(string what, bit per_bank);
         int held;
         held = (refresh_banks[pc][k] < 0) ? timing.trfc :
             ((refresh_banks[pc][k] == request.location.bank) ? timing.trfcsb : timing.trrefd);
-        if (refresh_slots[pc][k] < 2 * (start - (held + 1) / 2) ||
+        if (refresh_slots[pc][k] < 2 * (earliest_start - (held + 1) / 2) ||
             refresh_slots[pc][k] > first_command_slot(
                 request
             ))
@@ -445,13 +540,14 @@ task check_age_caps(string what, bit per_bank);
         late++;
         if (late <= 4)
           $display(
-              "%s: %s of line %h PC%0d bank %0d, entry about %0d, aged %0d, older requests done %0d, first column command %0d, %0d refreshes and %0d to its bank, bound %0d",
+              "%s: %s of line %h PC%0d bank %0d, entry %0d to %0d, aged %0d, older requests done %0d, first column command %0d, %0d refreshes and %0d to its bank, bound %0d",
               what,
               request.is_write ? "write" : "read",
               request.line,
               pc,
               request.location.bank,
-              request.entry_estimate,
+              request.entry_low,
+              request.entry_high,
               aged,
               settled,
               first_cycle,
@@ -463,8 +559,8 @@ task check_age_caps(string what, bit per_bank);
     end
   end
   $display(
-      "%s: age cap bound checked on %0d requests, %0d issued after they were aged, worst margin %0d cycles, %0d late",
-      what, checked, aged_waits, -worst, late);
+      "%s: age cap bound checked on %0d requests, %0d issued after they were aged, widest entry interval %0d cycles, %0d held for a full queue, worst margin %0d cycles, %0d late",
+      what, checked, aged_waits, widest, room_holds, -worst, late);
   expect_true(checked > 0 && aged_waits > 0, $sformatf(
               "%s: no request waited past its age cap, so the bound was not exercised", what));
   expect_true(late == 0, $sformatf("%s: %0d requests past the age cap bound", what, late));
