@@ -426,6 +426,11 @@ module thb_refresh
 
   shutdown_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) stat.shutdown |=> stat.shutdown);
+
+  power_candidate_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_cand.valid && owner == REQ_WIDTH'(REQ_POWER) |->
+      maint_cand.cmd == power_cmd && maint_cand.pc == power_pc);
   // verilator lint_on SYNCASYNCNET
 `endif
 

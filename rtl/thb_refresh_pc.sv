@@ -542,6 +542,16 @@ module thb_refresh_pc
 
   act_hold_released :
   assert property (@(posedge clk) disable iff (!rst_n) refreshed |=> !act_hold);
+
+  target_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && per_bank_q |-> !round_done[target] && !last_refreshed[target]);
+
+  round_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (round_done | last_refreshed) != '1 && $onehot0(
+      last_refreshed
+  ));
 `endif
 
 endmodule

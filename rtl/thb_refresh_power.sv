@@ -323,6 +323,10 @@ module thb_refresh_power
 
   no_command_when_done :
   assert property (@(posedge clk) disable iff (!rst_n) state == PW_DONE |-> !req_valid);
+
+  no_refresh_in_self_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state inside {PW_SRE, PW_SELF_REF, PW_SRX} |-> !units_busy);
 `endif
 
 endmodule
