@@ -338,6 +338,8 @@ module thb_refresh_formal
 
   logic power_valid;
   thb_row_cmd_e power_cmd;
+  logic power_pc;
+  logic power_sleep;
   interval_t unit_interval;
 
   thb_refresh_formal_unit u_unit (
@@ -380,7 +382,9 @@ module thb_refresh_formal
       .unit_recent_wait  (recent_wait),
       .unit_interval     (unit_interval),
       .power_valid       (power_valid),
-      .power_cmd         (power_cmd)
+      .power_cmd         (power_cmd),
+      .power_pc          (power_pc),
+      .power_sleep       (power_sleep)
   );
 
   // debt limits
@@ -434,9 +438,10 @@ module thb_refresh_formal
     end
     ready_after_long = READY_WIDTH'(ready_after_close) >= READY_WIDTH'(own_wait_close) ||
         READY_WIDTH'(ready_after_settle) >= READY_WIDTH'(own_wait_settle);
-    power_stray = maint_cand.valid && power_owned &&
+    power_stray = (maint_cand.valid && power_owned &&
         (!(maint_cand.cmd inside {ROW_PREA, ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX}) ||
-         (power_valid && power_cmd != maint_cand.cmd));
+         power_cmd != maint_cand.cmd || power_pc != maint_cand.pc)) ||
+        (power_sleep && unit_busy != '0);
   end
 
   // REFSB history, which keeps an owed bank outside its tRFCSB at urgency. For a bank inside its

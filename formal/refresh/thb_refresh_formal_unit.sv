@@ -40,7 +40,9 @@ module thb_refresh_formal_unit
     output logic [NUM_PC-1:0][3:0][LONG_TIMING_WIDTH-2:0] unit_recent_wait,
     output logic [REFI_WIDTH+1:0] unit_interval,
     output logic power_valid,
-    output thb_row_cmd_e power_cmd
+    output thb_row_cmd_e power_cmd,
+    output logic power_pc,
+    output logic power_sleep
 );
 
   localparam thb_cfg_t CFG = '{NUM_BANKS: 4, QUEUE_DEPTH: 8, ROW_WIDTH: 14, AXI_ID_WIDTH: 8};
@@ -91,6 +93,8 @@ module thb_refresh_formal_unit
   assign unit_interval      = u_refresh.interval;
   assign power_valid        = u_refresh.power_valid;
   assign power_cmd          = u_refresh.power_cmd;
+  assign power_pc           = u_refresh.power_pc;
+  assign power_sleep        = u_refresh.clear_units || u_refresh.power_cmd == ROW_SRE;
   assign ready_after_close  = u_refresh.ready_after_close;
   assign ready_after_settle = u_refresh.ready_after_settle;
   assign power_owned        = owner == '0;
