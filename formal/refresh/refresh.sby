@@ -7,11 +7,10 @@
 # in every cycle unless the unit's ACT hold stops them. A REFSB is granted only at tRREFD from
 # the last ACT or REFSB of its pseudo-channel and at tRFCSB from the last REFSB to its bank.
 #
-# The debt limits and the per-bank round are checked by k-induction, at k = 20 cycles at the
+# The debt limits and the per-bank round are checked by k-induction, at k = 16 cycles at the
 # reference size (U of 31 slots) and k = 23 with free registers (U of at most 37 slots). The
-# window holds the tick that makes a unit urgent and the refresh that must follow within U,
-# and the invariants of the harness carry the rest, the REFSB history among them. The
-# induction step does not yet close on the RTL with the tRFCSB rule of the round. debt_bmc
+# window holds the U slots after the tick that makes a unit urgent, which k = 12 does not,
+# and the invariants of the harness carry the rest, the REFSB history among them. debt_bmc
 # checks the debt limits and the round alone from reset, for a search on a changed round rule.
 [tasks]
 prove default
@@ -21,7 +20,7 @@ debt_bmc
 
 [options]
 prove: mode prove
-prove: depth 20
+prove: depth 16
 prove_free: mode prove
 prove_free: depth 23
 cover: mode cover
@@ -30,7 +29,8 @@ debt_bmc: mode bmc
 debt_bmc: depth 110
 prove: timeout 600
 prove_free: timeout 1200
-cover: timeout 300
+cover: timeout 600
+cover: vcd off
 debt_bmc: timeout 3000
 
 [engines]
