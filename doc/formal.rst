@@ -102,7 +102,7 @@ task                     unit and harness                                  mode 
 ``timing_prove``         ``thb_timing``, two row and two column            k-induction  1
                          candidates of free commands, a packer that
                          places the picks that the engine allows
-``refresh_prove``        ``thb_refresh``, free tRFCSB up to its register   k-induction  20
+``refresh_prove``        ``thb_refresh``, free tRFCSB up to its register   k-induction  16
                          rule, free TEMP, idle flags, bank state and
                          queued banks, free scheduler ACTs that the
                          ACT hold stops, maintenance grants within the
@@ -131,8 +131,9 @@ k. ``fe_bmc``, ``refresh_prove_free``, ``refresh_debt_bmc`` and
 ``fe_bound_order`` are not default tasks (see `Limitations`_). ``fe_bmc``
 checks the same assertions as ``fe_prove`` for 12 cycles only and is kept for
 a quick look at a change. The time limit of a task is 1500 s for ``fe_prove``,
-900 s in the timing job, 600 s for ``refresh_prove``, 300 s for
-``refresh_cover``, 1,200 s for ``refresh_prove_free`` and 600 s in the others.
+900 s in the timing job, 1,200 s for ``refresh_prove_free`` and 600 s in the
+others. ``refresh_cover`` writes its traces as witness files only, because
+writing them as VCD took longer than the search itself on a loaded machine.
 ``fe_prove`` needs about 7 minutes of one core, and its limit leaves room for
 a loaded machine. The bounded
 front end tasks run in the ``abc bmc3`` engine, which reaches these depths
@@ -239,7 +240,7 @@ The engine selects each counter's option a cycle after the issue, from
 registered hits. The harness drives the engine through its ports only, so the
 timing tasks cover the registered hits and the late select of every counter.
 
-The refresh proof is a k-induction at k = 20 cycles (23 in
+The refresh proof is a k-induction at k = 16 cycles (23 in
 ``refresh_prove_free``). The debt of a unit rises
 only at the tick of its interval counter, which restarts the counter, so an
 urgent unit has counted in its counter the slots since it became urgent. The
@@ -248,10 +249,10 @@ while the unit is urgent, which with U below the shortest interval gives the upp
 limit. It also checks that a unit refreshes early only above ``-PULL_IN``,
 that the maintenance candidate belongs to the unit that owns it, that a
 close waits at most tCCD / 2 + 2 cycles and that the target of a busy per-bank
-unit is still owed in its round. Before the tRFCSB rule of the round, these
-invariants and a window of 20 cycles, which holds a tick and the U slots after
-it, closed the induction, and the proof covered every refresh round, not only
-the first.
+unit is still owed in its round, in the mode of the register. A window of 16
+cycles holds the U slots after a tick, and the invariants below carry the
+rest, so the proof covers every refresh round, not only the first. At k = 12
+the induction step fails on ``check_urgent_in_time``.
 
 A REFSB wait of tRFCSB spans several intervals, which no window of 23 cycles
 holds, so the harness keeps a history of each bank: the cycles since its last
@@ -276,11 +277,14 @@ the unit's PRE, or ceil((Y + tRP) / 2) cycles after the request when the target
 was found closed. ACTs in every cycle, which the harness allows, starve a
 REFSB with tRREFD of 2 slots as ACTs every 6 slots starve one of 7. The
 harness checks the wait counter of each unit and the two loaded waits against
-these times, and that a candidate of the power manager is a power command or a
-PREA, so that a stale REFSB of the power manager cannot start the induction.
+these times, and that a candidate of the power manager is the command of the
+manager's present state, to the same pseudo-channel, so that a stale REFSB or
+PREA of the power manager cannot start the induction. No unit is busy while
+the manager is in the SRE, self-refresh or SRX state, because units start
+only while the manager allows them and an SRE waits for every unit to finish.
 With the hold forced low, the induction step fails on the urgency check and a
 bounded run of 40 cycles reaches a debt past ``POSTPONE`` at step 34. With the
-hold the task passed, before the tRFCSB rule, so the U bound covers it.
+hold the task passes, so the U bound covers it.
 
 The bounded proofs state the derivation of their depth in their ``.sby`` file.
 The scheduler harness has no device timing, because issue is a free input, so
@@ -478,10 +482,9 @@ Every task passed and the whole run took 919 s.
 =================  ========  ======  =======  ==============================================
 task               result    time    2 cores  reached
 =================  ========  ======  =======  ==============================================
-``refresh_prove``  PASS      40 s    15 s     proof by k-induction (before the
-                                              tRFCSB rule, see below)
-``refresh_cover``  PASS      36 s    12 s     both urgent cases (before the
-                                              tRFCSB rule)
+``refresh_prove``  PASS      225 s            proof by k-induction (k = 16), see
+                                              below
+``refresh_cover``  PASS      71 s             every case, the last at step 19
 ``sched_bmc``      PASS      264 s   169 s    depth 9
 ``sched_cover``    PASS      243 s   187 s    every case
 ``timing_prove``   PASS      337 s            proof by k-induction (k = 1)
@@ -509,45 +512,51 @@ at once with ``fe_bound_order``, on the same machine under a load average of
 default front end tasks under a load average of 40 to 80 they took 197 s,
 213 s and 132 s.
 
-The two refresh rows come from a later run of those two tasks alone, after the
-REFSB choice and the round check were added, and before the tRFCSB rule of the
-round. The refresh tasks were then rebuilt for that rule and run one at a
-time on a machine under a load average of about 30, with the results below.
+The two refresh rows come from a run of those two tasks alone, one at a time,
+with SymbiYosys as ``formal/run.sh`` starts it, on the final harness and the
+RTL with the tRFCSB rule of the round, on the same machine under a load
+average of about 33. They are not from a ``make formal`` run, and the
+``2 cores`` column has no figure for them. ``refresh_prove`` took 225 s
+and 208 s of processor time, and ``refresh_cover`` took 71 s and 52 s of
+processor time, reaching the last case at step 19. The default refresh tasks
+so take about 4.5 minutes of one core.
 
-* The former RTL: the bounded search (``refresh_debt_bmc``, one register set
-  with tRFCSB at its limit of 94 slots) reached step 27 of 110 in 70 s without a failure. The b, c, b case
-  needs a full round of four REFSBs before it, and so six debt ticks, about
-  100 cycles at the shortest interval, which that search does not reach
-  within the time that was spent on it.
-* ``refresh_prove_free`` on the fixed RTL: the base case passed its first 16
-  of 23 steps in 10.5 minutes. The induction step failed twice on states that
-  the harness had not yet excluded, the bank of the last REFSB outside a round
-  that had already begun and an SRE of the power manager left in the
-  candidate register after the manager had moved on. Both are now invariants
-  (``check_target_owed`` and ``check_owner``). A third run of the induction
-  step was stopped unfinished to free the cores.
-* ``refresh_prove`` on the fixed RTL: the induction step failed on
-  ``check_history_debt`` from an all-bank state with banks marked inside
-  their tRFCSB, which cannot be reached because all-bank mode issues no
-  REFSB. ``check_history_clear`` now also rejects such a bank in all-bank
-  mode, and the next run of the induction step failed on that check after
-  3 minutes, from a unit whose registered per-bank mode differed from the
-  register. ``check_target_owed`` now also ties a busy unit's mode to the
-  register, and the induction step still failed on ``check_history_clear``
-  after 4 minutes. That last counterexample was not analysed in the time
-  given. The base case passed steps 0 to 15 of 20 in 4 minutes and was
-  then stopped.
-* The former harness on the fixed RTL: its base case passed and its induction
-  step failed on ``check_urgent_in_time``, because nothing ties the unit's
-  new tRFCSB counters to the history, so a state in which every owed bank is
-  held out at urgency is not excluded.
+The induction step closed after two invariants were added to the harness. Its
+counterexample started from a state with the power manager waiting to issue
+an SRE while a per-bank unit was still busy with a REFSB, which cannot be
+reached because an SRE is offered only once every unit is idle and no unit
+starts while it waits. It ended in self-refresh with a bank inside its
+tRFCSB, which fails ``check_history_clear``. ``check_owner`` now also requires that no unit is
+busy from the SRE state to the SRX and that a candidate of the power manager
+is the command of the manager's present state. Run alone, the induction step
+then passed at k = 20 in 401 s (108 s of processor time) and at k = 16 in
+106 s (81 s), and failed at k = 12 on ``check_urgent_in_time``. The base case
+passed at k = 20 in 494 s (309 s) and at k = 16 in 86 s (66 s), so the task
+runs at k = 16. Before that, the induction step had failed on three states
+that the harness now excludes: an all-bank state with banks marked inside
+their tRFCSB, a unit whose registered per-bank mode differed from the
+register (both ``check_history_clear`` and ``check_target_owed``), and the
+bank of the last REFSB outside a round that had already begun
+(``check_target_owed``).
 
-The refresh proof therefore does not pass on the fixed RTL, and ``make
-formal`` fails on ``refresh_prove``. ``refresh_cover`` was not run on the
-final harness. The debt limit on the fixed RTL rests on the argument of the
-interface specification (section Refresh), on ``test_dr31_refsb_round`` and the
-refresh tests, and on the assertion ``refsb_history`` of ``thb_refresh_pc``,
-which checks the history invariants in every top-level test.
+The assertions that carry these invariants in the RTL were run in
+``test_power_states``, ``test_temp_change_postponed``,
+``test_dr01_refresh_under_hits``, ``test_refresh_enable``,
+``test_target_streaming``, ``test_write_streaming``,
+``test_dr23_refsb_own_bank``, ``test_dr28_refresh_before_aged``,
+``test_dr29_write_stall_after_refsb``, ``test_dr30_refsb_behind_acts`` and
+``test_dr31_refsb_round`` (seed 1 each) through ``dv/run_tests.sh`` as ``make
+test`` calls it. No assertion fired. The first ten passed, and
+``test_dr31_refsb_round`` failed on its own check as before, because the RTL
+no longer builds its b, c, b pattern.
+
+``refresh_prove_free`` was not run on the final harness. On the RTL before the
+tRFCSB rule of the round, ``refresh_debt_bmc`` (one register set with tRFCSB at
+its limit of 94 slots) reached step 27 of 110 in 70 s without a failure, short
+of the b, c, b case, which needs a full round of four REFSBs and six debt ticks
+before it, about 100 cycles at the shortest interval. ``refresh_prove`` covers
+that case at every depth, because its induction holds from any state that
+meets the invariants.
 
 The two timing rows come from a later run of those two tasks alone, one at a
 time, with SymbiYosys and its time limit on the same machine under a load
@@ -568,7 +577,8 @@ bounded run of the same copy from reset reaches it at step 4.
 13 within its 600 s in the ``abc bmc3`` engine, and ``abc pdr`` had not
 decided by then either, so the task holds one burst of each direction. With
 the planted fault of an urgent refresh that waits one debt too long (``debt > limit`` for ``debt >= limit`` in
-``thb_refresh_pc``, on a copy of the RTL), ``refresh_prove`` fails.
+``thb_refresh_pc``, on a copy of the RTL), the induction step of
+``refresh_prove`` fails on ``check_urgent_in_time`` in under a minute.
 
 With the planted fault of a ROB slot that never waits for an older beat of its
 ID (``hold`` cleared at allocation in ``thb_fe_rob``, on a copy of the RTL), the
@@ -590,9 +600,11 @@ inverted).
 Limitations
 -----------
 
-The refresh proof does not close its induction step on the RTL with the tRFCSB
-rule of the round, at the reference size or with free registers (see
-`Results`_), so in CI the debt limit and the per-bank round are not proved.
+The refresh proof in CI (``refresh_prove``) holds the timings at the reference
+set and leaves tRFCSB, the limits within their reference range and the TEMP
+codes free. ``refresh_prove_free``, with every timing register free within
+the rules, has not been run on the final harness, so the debt limit and the
+round at other timings rest on simulation.
 
 The refresh proof draws the timings that set U and the close wait from 2 or 3
 slots and holds ``TEMP_RATE``, so a fault that shows only with longer close
@@ -602,9 +614,14 @@ register values. tRFCSB, TREFI, the TEMP codes and the limits are free within
 their rules. The history invariants of the harness (the debt against the
 REFSBs and ticks since each bank's REFSB, the spacing of those ticks and the
 order of the round) refer to harness state and the interval floor, so they run
-in the proof only. The RTL carries the three assertions on its own tRFCSB
-counters (``per_bank_start_after_rfcsb``, ``target_outside_rfcsb`` and
-``recent_flag``), which run in every top-level test.
+in the proof only, as does the tie of a busy unit's registered mode to the
+locked register. The RTL carries the invariants on its own state as
+assertions, which run in every top-level test: the tRFCSB counters
+(``per_bank_start_after_rfcsb``, ``target_outside_rfcsb`` and ``recent_flag``),
+the round (``target_owed`` and ``round_never_full`` in ``thb_refresh_pc``), the
+power candidate (``power_candidate_current`` in ``thb_refresh``) and the idle
+units around self-refresh (``no_refresh_in_self_refresh`` in
+``thb_refresh_power``).
 
 The timing proof covers registers up to 4 slots (8 for tFAW, tRFC, tRFCSB and
 tXS), 4 banks and the candidates of two row and two column sources, with the
