@@ -186,4 +186,9 @@ module thb_init_seq
   cke_after_reset_release :
   assert property (@(posedge clk) disable iff (!rst_n) init_cke |-> dram_rst_n);
 
+  // The timing engine holds no wait when init offers its PREAs, and no other row command is offered
+  // before init is done, so each PREA issues in the cycle it is offered.
+  prea_issues_when_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) init_row.valid |-> init_row_issue);
+
 endmodule

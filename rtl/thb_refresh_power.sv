@@ -323,6 +323,26 @@ module thb_refresh_power
 
   no_command_when_done :
   assert property (@(posedge clk) disable iff (!rst_n) state == PW_DONE |-> !req_valid);
+
 `endif
+
+  // This check stands outside the simulation-only block and is written as an immediate assertion
+  // behind a flop, so that the refresh proof reads it as well. No simulation holds the channel idle
+  // long enough to saturate the count. Synthesis removes the flop, which drives no output.
+  logic idle_top_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_top_q <= 1'b0;
+    end else begin
+      idle_top_q <= idle_count == '1 && all_idle && init_done;
+    end
+  end
+
+  // verilator lint_off SYNCASYNCNET
+  always_comb begin
+    idle_count_holds_at_top : assert (!(rst_n && idle_top_q) || idle_count == '1);
+  end
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
