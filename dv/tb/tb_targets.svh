@@ -297,6 +297,8 @@ task run_test(string name);
     "test_pd_idle_max": test_pd_idle_max();
     "test_timing_unusual_orders": test_timing_unusual_orders();
     "test_sr_request_during_refresh": test_sr_request_during_refresh();
+    "test_timing_lowered_in_wait": test_timing_lowered_in_wait();
+    "test_cattrip_at_init_prea": test_cattrip_at_init_prea();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");

@@ -135,3 +135,103 @@ task test_sr_request_during_refresh();
   end
   check_device_image();
 endtask
+
+// tRAS and tRC lowered while the waits of an open row still run, by the procedure for a locked
+// register, so that each counter holds a wait above the new option's end
+task test_timing_lowered_in_wait();
+  localparam int OldTras = 200;
+  localparam int OldTrc = 250;
+  longint unsigned address;
+  longint unsigned other;
+  longint read_cycle;
+  longint changed_cycle;
+  default_settings();
+  refresh_enable = 1'b0;
+  timing.tras = OldTras;
+  timing.trc = OldTrc;
+  timing.trfc = 40;
+  apply_reset(10);
+  initialize();
+  address = line_address(1'b0, 3, 50, 0);
+  other   = line_address(1'b0, 3, 51, 0);
+  prefill_lines(address, 2);
+  prefill_lines(other, 2);
+  repeat (2 * OldTrc) @(posedge vif.clk);
+
+  // open a row, then lower both waits with no request outstanding
+  read_cycle = longint'(cycle);
+  read_line(address, 1);
+  wait_idle(4000, "read that opens the row");
+  reg_write(REG_CTRL, ctrl_value(1'b0, 1'b0));
+  repeat ((timing.trfc + 1) / 2) @(posedge vif.clk);
+  timing.tras = 28;
+  timing.trc  = 40;
+  reg_write(REG_TIM1, {8'(timing.tfaw), 8'(timing.trrd), 8'(timing.trc), 8'(timing.tras)});
+  changed_cycle = longint'(cycle);
+  reg_write(REG_CTRL, ctrl_value(1'b1, 1'b0));
+  $display("TIM1 lowered %0d cycles after the read's AR", changed_cycle - read_cycle);
+
+  // the old tRAS, counted from the read's AR, must still run past the new tRC by a margin
+  expect_true(2 * (changed_cycle - read_cycle) + 4 < OldTras - timing.trc, $sformatf(
+              "TIM1 written %0d cycles after the read, too late to lower a running wait",
+              changed_cycle - read_cycle
+              ));
+
+  // a row miss on the bank, then traffic at the new timings
+  read_line(other, 2);
+  wait_idle(4000, "row miss after the change");
+  for (int i = 0; i < 40; i++) begin
+    if (i % 3 == 0) write_line((i % 2) ? other + 64 : address + 64, i);
+    else read_line((i % 2) ? other : address, i);
+    while (ar_queue.size() + aw_queue.size() > 4) @(posedge vif.clk);
+  end
+  wait_idle(20000, "row misses at the new timings");
+  settle_writes();
+  check_device_image();
+endtask
+
+// CATTRIP in the cycles around the first init PREA: at most the command already chosen reaches
+// the PHY, none follows and INIT_DONE stays 0
+task test_cattrip_at_init_prea();
+  bit [31:0] status;
+  longint unsigned commands;
+  int waited;
+  for (int offset = 0; offset < 4; offset++) begin
+    default_settings();
+    mr_enable  = 16'hFFFF;
+    timing.txp = 6;
+    apply_reset(10);
+    program_registers();
+    reg_write(REG_CTRL, ctrl_value(1'b1, 1'b0));
+    reg_write(REG_CTRL, ctrl_value(1'b1, 1'b1));
+    rules.init_start = longint'(cycle) + 1;
+
+    // the first PREA is offered (tXP + 1) / 2 cycles after CKE rises
+    waited = 0;
+    while (vif.phy_req.cke !== 1'b1 && waited < 4000) begin
+      @(posedge vif.clk);
+      waited++;
+    end
+    expect_true(waited < 4000, "CKE did not rise in init");
+    repeat ((timing.txp + 1) / 2 + offset - 3) @(posedge vif.clk);
+    cattrip_level = 1'b1;
+    while (cattrip_first_cycle < 0) @(posedge vif.clk);
+
+    @(negedge vif.clk);
+    while (longint'(cycle) < cattrip_first_cycle + 2) @(negedge vif.clk);
+    commands = rules.commands_seen;
+    repeat (400) @(negedge vif.clk);
+    expect_true(rules.commands_seen == commands, $sformatf(
+                "offset %0d: %0d commands from two cycles after CATTRIP rose",
+                offset,
+                rules.commands_seen - commands
+                ));
+    expect_true(!rules.init_complete, $sformatf("offset %0d: init completed after CATTRIP", offset
+                ));
+    reg_read(REG_STATUS, status);
+    expect_true(!status[STATUS_INIT_DONE] && status[STATUS_SHUTDOWN], $sformatf(
+                "offset %0d: STATUS %h, expected SHUTDOWN without INIT_DONE", offset, status));
+    $display("CATTRIP at offset %0d from the first PREA offer: %0d commands, cycle %0d", offset,
+             commands, cattrip_first_cycle);
+  end
+endtask
