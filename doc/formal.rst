@@ -32,6 +32,11 @@ Properties
      - refresh
      - no REFSB goes to a bank already refreshed in the round of its
        pseudo-channel, or to the bank of the previous REFSB
+   * - the self-refresh idle count holds at its top while the channel stays idle
+     - refresh
+     - ``idle_count_holds_at_top``, an immediate assertion at the end of
+       ``thb_refresh_power`` that the harness and the simulator both read. No
+       simulation reaches its condition, which takes 16,777,215 idle cycles
    * - every accepted request returns exactly once, to its own ID (at most once)
      - fe
      - a table of open bursts in AR and AW order: each R beat and B belongs to an

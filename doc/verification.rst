@@ -187,14 +187,32 @@ RTL file and lines                         points    test or reason
                                                      Read data) does not allow.
 ``thb_fe_beat.sv`` 26                      1 branch  AxSIZE 7, a beat wider than the 64-byte bus, which AXI4 and the
                                                      interface specification (AXI4 slave port, Acceptance) exclude.
-``thb_refresh_power.sv`` 74                1 branch  Not reached. The self-refresh idle count saturates after
-                                                     16,777,215 idle cycles (39 ms), beyond the run time of a test.
-``thb_init_seq.sv`` 109, 117               2         Not reached. An init PREA that is not issued in its first
-                                           branches  cycle, for example when ``cattrip`` rises in that cycle, has
-                                                     no test yet.
-``thb_timing_counter.sv`` 59               2         Not reached. A hit while the last wait is above the option's
-                                           branches  end, in the counters without a soon bit and in the per-PC
-                                                     counters, has not been worked out.
+``thb_timing_counter.sv`` 59               2         ``test_timing_lowered_in_wait`` lowers tRAS and tRC by the
+                                           branches  procedure for a locked register while the waits of an open row
+                                                     still run, so the tRAS and tRC counters hold a wait above the
+                                                     end of the new option and keep it. With registers that do not
+                                                     change, a wait is at most one slot above its own option and
+                                                     never above its end. The tRFC and tRFCSB counters share their
+                                                     point with the tRC counter, and no test lowers TIM5 during a
+                                                     refresh wait.
+``thb_init_seq.sv`` 109, 117               2         Cannot be reached. Before init is done no other row command is
+                                           branches  offered, and the timing engine holds no wait that applies to
+                                                     a PREA, because the reset wait ends 2 cycles after reset
+                                                     and the first PREA comes at least 7 cycles after it. The
+                                                     assertion ``prea_issues_when_offered`` checks this in every
+                                                     test. CATTRIP does not reach these arms either. In the cycle
+                                                     it rises the PREA still issues, and from the next cycle the
+                                                     sequence takes its stop branch ahead of them.
+                                                     ``test_cattrip_at_init_prea`` checks the specification's
+                                                     outcome for CATTRIP in each cycle around the first PREA.
+``thb_refresh_power.sv`` 74                1 branch  Not reached. The arm holds the self-refresh idle count at
+                                                     0xFFFFFF after 16,777,215 idle cycles (39 ms), beyond the run
+                                                     time of a test, and no register shortens the count. The
+                                                     assertion ``idle_count_holds_at_top`` states that the count
+                                                     stays at its top while the channel stays idle. No simulation
+                                                     reaches it, and the k-induction of ``make formal`` (task
+                                                     ``refresh_prove``) proves it. With the hold removed on a copy
+                                                     of the RTL, that task fails.
 =========================================  ========  ==============================================================
 
 Mutants
@@ -282,7 +300,9 @@ Results
 
 The coverage figures come from one run of ``make coverage`` and one of
 ``make coverage-high``, each with ``JOBS=2`` on a machine of 8 cores that other
-work loaded to a load average of 30 to 60. The high-end run was made before the
+work loaded to a load average of 30 to 60. The default run was made after
+``test_timing_lowered_in_wait`` and ``test_cattrip_at_init_prea`` were added,
+and its 40 runs passed. The high-end run was made before the
 four tests ``test_ce_count_saturation``, ``test_pd_idle_max``,
 ``test_timing_unusual_orders`` and ``test_sr_request_during_refresh`` were
 added to its list. The mutant figures come from one run of ``make mutants``
@@ -292,10 +312,10 @@ with ``JOBS=4`` on 4 cores of the same machine, under a load average of 16 to
 =============================  ===================================================  ======================
 figure                         measured                                             make target
 =============================  ===================================================  ======================
-line coverage                  100% (987 of 987)                                    ``make coverage``
-branch coverage                97.0% (1,150 of 1,186)                               ``make coverage``
+line coverage                  100% (1,017 of 1,017)                                ``make coverage``
+branch coverage                97.2% (1,182 of 1,216)                               ``make coverage``
 cover points                   241 of 242 hit, 1 waived                             ``make coverage``
-coverage wall time             1,306 s (builds 1,090 s, runs 216 s)                 ``make coverage``
+coverage wall time             1,207 s (builds 997 s, runs 210 s)                   ``make coverage``
 high-end line coverage         99.9% (839 of 840)                                   ``make coverage-high``
 high-end branch coverage       96.1% (969 of 1,008)                                 ``make coverage-high``
 high-end cover points          241 of 242 hit, 1 waived                             ``make coverage-high``
@@ -321,11 +341,14 @@ proved equivalent again on the split scheduler and the retimed timing engine.
 Open items
 ----------
 
-Every RTL line is reached, and 36 branches are not. Of these, 31 cannot be
+Every RTL line is reached, and 34 branches are not. Of these, 33 cannot be
 reached or are not counted by the simulator, for the reasons given under
-Unreached lines and branches. The other five can be reached and have no test: the saturation of the self-refresh idle count, the two
-init PREAs that are not issued in their first cycle, and the two counter
-branches of ``thb_timing_counter.sv`` line 59. The high-end build leaves one
+Unreached lines and branches. The last one, the saturation of the
+self-refresh idle count, can be reached but takes 39 ms of idle time, so no
+test reaches it. Its hold is proved by the refresh proof instead. The tRFC and
+tRFCSB counters reach the arm of ``thb_timing_counter.sv`` line 59 only
+through the point they share with the tRC counter, and no test lowers TIM5
+during a refresh wait. The high-end build leaves one
 line unreached, line 138 of ``thb_refresh_power.sv``, which
 ``test_sr_request_during_refresh`` reaches in the default build but which was
 not in the high-end run's list.
