@@ -340,7 +340,8 @@ module thb_refresh_power
   end
 
   // verilator lint_off SYNCASYNCNET
-  always_comb begin
+  // sampled on the clock, so that the random state before the first reset is never checked
+  always @(posedge clk) begin
     idle_count_holds_at_top : assert (!(rst_n && idle_top_q) || idle_count == '1);
   end
   // verilator lint_on SYNCASYNCNET
