@@ -21,15 +21,26 @@ LINT_BUILDS := \
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module thb_syn_top
 
-.PHONY: all ci lint lint-verilator lint-slang elab test model clean
+# lane sequencer builds for lint: name and top parameters
+LANE_F := rtl/thb_lane.f
+LANE_LINT_BUILDS := \
+  default: \
+  channels1:-GNUM_CHANNELS=1 \
+  wdr192:-GMAX_WDR_BITS=192 \
+  wdr2048:-GMAX_WDR_BITS=2048 \
+  tap4:-GTAP_WIDTH=4 \
+  tap8:-GTAP_WIDTH=8 \
+  testmap:-GLANE_MAP=1
+
+.PHONY: all ci lint lint-verilator lint-slang lane-lint elab test model clean
 
 all: ci
 
 ci: lint elab test coverage formal mutants
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lane-lint
 
-lint-verilator lint-slang: | $(BUILD)/lint
+lint-verilator lint-slang lane-lint: | $(BUILD)/lint
 
 $(BUILD)/lint:
 	mkdir -p $@
@@ -46,6 +57,17 @@ lint-slang:
 	  > $(BUILD)/lint/slang.$${build%%:*}.log 2>&1 \
 	  && echo "lint slang $${build%%:*}: clean" \
 	  || { echo "lint slang $${build%%:*}: failed"; cat $(BUILD)/lint/slang.$${build%%:*}.log; exit 1; }'
+
+lane-lint:
+	@printf '%s\n' $(LANE_LINT_BUILDS) | xargs -P $(JOBS) -I{} bash -c 'build={}; \
+	  log=$(BUILD)/lint/lane.verilator.$${build%%:*}.log; \
+	  verilator --lint-only -Wall --top-module thb_lane_top $${build#*:} -f $(MODEL_F) -f $(LANE_F) > /dev/null 2> $$log \
+	  && echo "lane lint verilator $${build%%:*}: clean" \
+	  || { echo "lane lint verilator $${build%%:*}: failed"; cat $$log; exit 1; }; \
+	  log=$(BUILD)/lint/lane.slang.$${build%%:*}.log; \
+	  slang --quiet -Werror --top thb_lane_top $${build#*:} -f $(MODEL_F) -f $(LANE_F) > $$log 2>&1 \
+	  && echo "lane lint slang $${build%%:*}: clean" \
+	  || { echo "lane lint slang $${build%%:*}: failed"; cat $$log; exit 1; }'
 
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -125,6 +125,8 @@ package thb_lane_pkg;
     thb_lane_entry_t [MAX_LANES-1:0]  lanes;
   } thb_lane_map_t;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // plain integers keep the tables readable, and each is cut to its field
   function automatic thb_lane_entry_t lane_entry(
       thb_lane_kind_e kind, int unsigned index, thb_lane_dir_e dir, int unsigned phy,
       int unsigned bnd, int sticky, int group, int unsigned place);
@@ -143,6 +145,24 @@ package thb_lane_pkg;
     entry.place        = CODE_WIDTH'(place);
     return entry;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // cleared entry by entry, to keep each fill small
+  function automatic thb_lane_map_t empty_lane_map();
+    thb_lane_map_t map;
+    map.num_lanes = '0;
+    map.num_groups = '0;
+    map.bnd_length = '0;
+    map.repair_length = '0;
+    map.sticky_length = '0;
+    for (int unsigned group = 0; group < MAX_GROUPS; group++) begin
+      map.groups[group] = '0;
+    end
+    for (int unsigned lane = 0; lane < MAX_LANES; lane++) begin
+      map.lanes[lane] = '0;
+    end
+    return map;
+  endfunction
 
   // Default channel: row group (R[5:0], spare RRED), column group (C[7:0], spare CRED), sixteen
   // byte groups (DQ[7:0], DM, spare DBI), then PAR[3:0] and DERR[3:0] without spares. The PHY
@@ -151,7 +171,7 @@ package thb_lane_pkg;
   function automatic thb_lane_map_t hbm2_lane_map();
     thb_lane_map_t map;
     int unsigned   lane;
-    map  = '0;
+    map  = empty_lane_map();
     lane = 0;
     for (int unsigned bit_index = 0; bit_index < 6; bit_index++) begin
       map.lanes[lane] =
@@ -234,7 +254,7 @@ package thb_lane_pkg;
   // DERR0.
   function automatic thb_lane_map_t test_lane_map();
     thb_lane_map_t map;
-    map = '0;
+    map = empty_lane_map();
     map.lanes[0] = lane_entry(KIND_R, 0, DIR_TO_DEVICE, 0, 8, -1, 0, 1);
     map.lanes[1] = lane_entry(KIND_R, 1, DIR_TO_DEVICE, 2, 7, -1, 0, 2);
     map.lanes[2] = lane_entry(KIND_RRED, 0, DIR_TO_DEVICE, 4, 6, -1, 0, 3);

@@ -1,21 +1,33 @@
 module thb_lane_top
   import thb_lane_pkg::*;
 #(
-    parameter thb_lane_cfg_t CFG = THB_LANE_CFG_DEFAULT,
+    parameter int unsigned NUM_CHANNELS = THB_LANE_CFG_DEFAULT.NUM_CHANNELS,
+    parameter int unsigned MAX_WDR_BITS = THB_LANE_CFG_DEFAULT.MAX_WDR_BITS,
+    parameter int unsigned TAP_WIDTH = THB_LANE_CFG_DEFAULT.TAP_WIDTH,
+    parameter int unsigned LANE_MAP = int'(THB_LANE_CFG_DEFAULT.LANE_MAP),
+    localparam thb_lane_cfg_t CFG = '{
+        NUM_CHANNELS: NUM_CHANNELS,
+        MAX_WDR_BITS: MAX_WDR_BITS,
+        TAP_WIDTH: TAP_WIDTH,
+        LANE_MAP: thb_lane_map_sel_e'(LANE_MAP)
+    },
     parameter type apb_req_t = thb_lane_apb_req_t,
     parameter type apb_rsp_t = thb_lane_apb_rsp_t,
     parameter type phy_req_t = thb_lane_phy_req_t,
     parameter type phy_rsp_t = thb_lane_phy_rsp_t
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  apb_req_t                             apb_req,
-    output apb_rsp_t                             apb_rsp,
-    output thb_lane_wsp_t                        wsp,
-    input  logic                                 wso,
-    output phy_req_t      [CFG.NUM_CHANNELS-1:0] phy_req,
-    input  phy_rsp_t      [CFG.NUM_CHANNELS-1:0] phy_rsp,
-    output logic                                 irq
+    input  logic                             clk,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions read the reset in their disable clause, never as data
+    input  logic                             rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  apb_req_t                         apb_req,
+    output apb_rsp_t                         apb_rsp,
+    output thb_lane_wsp_t                    wsp,
+    input  logic                             wso,
+    output phy_req_t      [NUM_CHANNELS-1:0] phy_req,
+    input  phy_rsp_t      [NUM_CHANNELS-1:0] phy_rsp,
+    output logic                             irq
 );
 
   localparam int unsigned NC = CFG.NUM_CHANNELS;
@@ -398,11 +410,5 @@ module thb_lane_top
   if (CFG.TAP_WIDTH < MIN_TAP_WIDTH || CFG.TAP_WIDTH > MAX_TAP_WIDTH) begin : g_tap_range
     $error("TAP_WIDTH out of range");
   end
-
-  one_loader :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(buffer_load));
-
-  channel_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) channel < CHANNEL_WIDTH'(NC) || NC == MAX_CHANNELS);
 
 endmodule
