@@ -324,6 +324,7 @@ HARD                       11:8    code read from the hard-repair register
 SOFT                       15:12   soft code scanned by the block
 FAIL_COUNT                 17:16   failing lanes in the last test, 2 for two or more
 NO_SPARE                   20      the spare is used by a hard repair or has failed
+CANDIDATE                  27:24   candidate code of the last test (Repair)
 =========================  ======  ===========================================================
 
 A ``LANE_SEL`` write while idle reads the lane's entry from the lane results
