@@ -104,9 +104,8 @@ together with ``rst_n``.
 
 After ``rst_n`` rises, the block initializes the lane results RAM (status
 ``INIT``). For every channel it writes every lane's taps in force to the
-channel's ``reset_tap`` and clears every result. This takes
-NUM_CHANNELS x LANE_SLOTS + 4 cycles of ``clk``, where LANE_SLOTS is the
-number of lanes of the map rounded up to a power of two (256 for MAP_HBM2).
+channel's ``reset_tap`` and clears every result. This takes one walk of N + 4
+cycles of ``clk`` per channel, N being the lane count of the map.
 Registers can be accessed from the first cycle after reset, but every command
 written during ``INIT`` is refused.
 
@@ -277,7 +276,7 @@ INT_STATUS.REFUSED  1       a command was refused
 INT_STATUS causes   9:2     an error cause was set in any ERR_CAUSE register
 ERR_CAUSE causes    9:2     error causes of one channel (table in Errors)
 WRCK_HALF           7:0     H, 4 to 255
-CHAN_MASK           7:0     channels of a full flow and of the soft-code rescan
+CHAN_MASK           7:0     channels of a full flow
 WIR_CFG.LEN         5:0     Lw, 1 to 32
 WIR_CFG.CH_POS      12:8    position of the channel field in the WIR
 WIR_CFG.CH_WIDTH    18:16   width of the channel field, 0 to 3
@@ -367,8 +366,8 @@ code   command         action
 2      STEP            one step on ``CMD.CHANNEL``
 3      RAW             raw scan: WIR with ``RAW_OPC`` and ``RAW_CTRL.CHANNEL``, then one
                        WDR op of ``RAW_CTRL``, leaving the value shifted out in the buffer
-4      WRAPPER_RESET   RESET op, then the soft codes in force rescanned into every channel
-                       of ``CHAN_MASK``, then WIR bypass
+4      WRAPPER_RESET   RESET op, then the soft codes in force rescanned into every channel,
+                       then WIR bypass
 5      HARD_REPAIR     armed hard repair of ``CMD.CHANNEL``
 6      ABORT           stop the running command
 =====  ==============  ===================================================================
@@ -415,6 +414,8 @@ ABORT in a sweep                                    taps in force written back t
 ABORT in a hard repair before the program scan      nothing programmed, WIR bypass, ``ABORTED``
 ABORT once the program scan has started             the scan, the wait and the read-back finish (with
                                                     the mismatch check), then bypass and ``ABORTED``
+ABORT in a WRAPPER_RESET                            the rescan of every channel finishes, then bypass
+                                                    and ``ABORTED``
 second ABORT                                        no further effect
 ABORT and the end of the command in one cycle       the command ends normally, the abort has no effect
 ``ARM`` then any write other than ``CMD``           disarmed
@@ -536,15 +537,21 @@ no spare left.
 After every interconnect test each group is classed from its compared lanes
 that fail in either direction:
 
-====================================  ======================  =============================
-failing lanes of the group            outcome                 candidate code
-====================================  ======================  =============================
-none                                  clean                   0
-one, not the spare, no code in force  repairable              its place
-only the spare, no code in force      clean, ``NO_SPARE``     0
-one, code in force                    unrepairable            0
-two or more                           unrepairable            0
-====================================  ======================  =============================
+====================================  =============================  =====================
+failing lanes of the group            outcome                        candidate code
+====================================  =============================  =====================
+none, no code in force                clean                          0
+none, code in force                   repaired                       0
+one, not the spare, no code in force  clean (repairable)             its place
+only the spare, no code in force      clean, ``NO_SPARE``            0
+one, code in force                    unrepairable                   0
+two or more                           unrepairable                   0
+====================================  =============================  =====================
+
+A group is repairable when its candidate is not 0 and it holds no code. In the
+test that follows a soft repair, a group repaired by it is marked repaired when
+none of its lanes fails and repair failed otherwise. The other groups are
+classed by the table.
 
 ``SOFT_REPAIR`` takes every repairable group, whose hard code is 0, sets its soft
 code to the candidate, scans the soft codes of the channel (``OPC_SOFT_REPAIR``,
@@ -565,8 +572,8 @@ programmed and the previous hard codes elsewhere, or ``HR_MISMATCH`` is set. The
 hard codes read back become the groups' hard codes. From the program scan until
 the read-back ends ``STATUS.HR_PROGRAM`` is 1.
 
-The WRAPPER_RESET command runs a RESET op, then for every channel of
-``CHAN_MASK`` a WIR op of ``OPC_SOFT_REPAIR`` and a WDR op that shifts the
+The WRAPPER_RESET command runs a RESET op, then for every channel (whatever
+``CHAN_MASK`` holds, because WRSTN clears them all) a WIR op of ``OPC_SOFT_REPAIR`` and a WDR op that shifts the
 channel's soft codes with update, then bypass. ``remap`` does not change, and
 the device is back in agreement with it when the rescan ends.
 
@@ -655,7 +662,7 @@ SOFT_REPAIR     2 (Lw + 2) + (Lr + 2) + ICT
 TRAIN_READ      2 (Lw + 2) + (Ls + 2) + S ceil((c + N + 8) / P) + 2 ceil((N + 4) / P)
 TRAIN_WRITE     2 (Lw + 2) + S (2 Lk + 4) + S ceil((c + 8) / P) + 2 ceil((N + 4) / P)
 HARD_REPAIR     2 (Lw + 2) + 3 (Lr + 2) + (K + 1)
-WRAPPER_RESET   5 + m (Lw + 2 + Lr + 2) + (Lw + 2), m channels in ``CHAN_MASK``
+WRAPPER_RESET   5 + NUM_CHANNELS (Lw + Lr + 4) + (Lw + 2)
 RAW             (Lw + 2) + (L + c + u + 1)
 ==============  ======================================================================
 
