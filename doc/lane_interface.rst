@@ -609,8 +609,9 @@ lane at tap t, a new run starts at t if none is open, and when the open run's
 length (t minus its start, plus 1) exceeds the longest run's, the open run
 becomes the longest. A failing lane closes its open run. Ties keep the earlier
 run. At the end of the sweep the centre of each trained lane is its longest
-run's start plus half its length, rounded down. A lane whose longest run is
-shorter than ``MIN_EYE`` fails training and keeps its tap in force, and every
+run's start plus half its length, rounded down. A lane that never passed, or
+whose longest run is shorter than ``MIN_EYE``, fails training and keeps its tap
+in force, and every
 other trained lane takes its centre as its tap in force. Every lane of the
 direction, trained or not, then gets one per-lane write of its tap in force.
 
