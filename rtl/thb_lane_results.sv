@@ -30,7 +30,8 @@ module thb_lane_results
   localparam int unsigned NC = CFG.NUM_CHANNELS;
   localparam int unsigned NUM_LANES = int'(MAP.num_lanes);
   localparam int unsigned LANE_ADDR_WIDTH = $clog2(NUM_LANES);
-  localparam int unsigned ADDR_WIDTH = $clog2(NC) + LANE_ADDR_WIDTH;
+  localparam int unsigned CHANNEL_ADDR_WIDTH = $clog2(NC);
+  localparam int unsigned ADDR_WIDTH = CHANNEL_ADDR_WIDTH + LANE_ADDR_WIDTH;
   localparam int unsigned DEPTH = NC << LANE_ADDR_WIDTH;
   localparam int unsigned ENTRY_WIDTH = $bits(thb_lane_result_t);
   localparam logic [LANE_WIDTH-1:0] LAST_LANE = LANE_WIDTH'(NUM_LANES - 1);
@@ -125,8 +126,14 @@ module thb_lane_results
   end
 
   assign read_enable = active && walk != WALK_INIT;
-  assign read_addr = (ADDR_WIDTH'(channel) << LANE_ADDR_WIDTH)
-      | ADDR_WIDTH'(lane[LANE_ADDR_WIDTH-1:0]);
+  // entries of one channel are LANE_SLOTS apart
+  if (NC > 1) begin : g_channel_address
+    assign read_addr  = {channel[CHANNEL_ADDR_WIDTH-1:0], lane[LANE_ADDR_WIDTH-1:0]};
+    assign write_addr = {channel[CHANNEL_ADDR_WIDTH-1:0], stage2_lane[LANE_ADDR_WIDTH-1:0]};
+  end else begin : g_lane_address
+    assign read_addr  = lane[LANE_ADDR_WIDTH-1:0];
+    assign write_addr = stage2_lane[LANE_ADDR_WIDTH-1:0];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,8 +260,6 @@ module thb_lane_results
     end
   end
 
-  assign write_addr = (ADDR_WIDTH'(channel) << LANE_ADDR_WIDTH)
-      | ADDR_WIDTH'(stage2_lane[LANE_ADDR_WIDTH-1:0]);
 
   thb_ram_1r1w #(
       .DEPTH(DEPTH),
