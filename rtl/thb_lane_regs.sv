@@ -496,34 +496,27 @@ module thb_lane_regs
   end
 
   assign group_channel = group_channel_q;
-  assign group_index   = group_index_q;
-  assign window_index  = scan_index;
-  assign window_wdata  = wdata;
-  assign window_write  = write && word_q == W_SCAN_DATA;
+  assign group_index = group_index_q;
+  assign window_index = scan_index;
+  assign window_wdata = wdata;
+  assign window_write = write && word_q == W_SCAN_DATA;
 
-  // A lane window write reads the RAM in the next cycle, when the new selection is in the flops.
-  // Lanes out of the map read zero without a RAM read.
-  assign lane_in_range = 32'(lane_channel_q) < NC && 32'(lane_index_q) < 32'(MAP.num_lanes);
+  // The RAM is read in the cycle that ends the LANE_SEL write, straight from PWDATA, so the window
+  // is loaded before the next transfer can read it. Lanes out of the map read zero.
+  assign lane_in_range = 32'(wdata[2:0]) < NC && 32'(wdata[15:8]) < 32'(MAP.num_lanes);
+  assign lane_read = write && word_q == W_LANE_SEL && lane_in_range;
+  assign lane_channel = wdata[2:0];
+  assign lane_index = wdata[15:8];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_read   <= 1'b0;
       lane_window <= '0;
-    end else begin
-      lane_read <= 1'b0;
-      if (write && word_q == W_LANE_SEL) begin
-        lane_read <= 1'b1;
-      end
-      if (lane_read && !lane_in_range) begin
-        lane_window <= '0;
-      end else if (read_valid) begin
-        lane_window <= read_result;
-      end
+    end else if (write && word_q == W_LANE_SEL && !lane_in_range) begin
+      lane_window <= '0;
+    end else if (read_valid) begin
+      lane_window <= read_result;
     end
   end
-
-  assign lane_channel = lane_channel_q;
-  assign lane_index   = lane_index_q;
 
   // error causes and interrupt
   always_comb begin

@@ -484,8 +484,10 @@ module thb_lane_repair
 
   program_only_in_hard_repair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == STATE_PROGRAM |-> op_q == REPAIR_HARD && program_groups != '0
-      && refused_groups == '0);
+      state == STATE_LOAD_PROGRAM |-> op_q == REPAIR_HARD
+      && $past(
+      state == STATE_CHECK && program_groups != '0 && refused_groups == '0
+  ));
 
   program_busy_until_readback :
   assert property (@(posedge clk) disable iff (!rst_n)

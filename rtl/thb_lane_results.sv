@@ -47,6 +47,7 @@ module thb_lane_results
 
   // stage 1: entry read, stage 2: entry written
   logic                                                 read_enable;
+  logic                                                 window_read;
   logic             [   ADDR_WIDTH-1:0]                 read_addr;
   logic                                                 stage1_valid;
   logic                                                 stage1_last;
@@ -109,14 +110,14 @@ module thb_lane_results
       tap <= '0;
       lane <= '0;
       last_lane <= '0;
-    end else if (walk_req.valid && !active) begin
+    end else if (walk_req.valid && !active && walk_req.walk != WALK_READ) begin
       active <= 1'b1;
       walk <= walk_req.walk;
       channel <= walk_req.channel;
       write_dir <= walk_req.write_dir;
       tap <= walk_req.tap;
-      lane <= (walk_req.walk == WALK_READ) ? walk_req.lane : '0;
-      last_lane <= (walk_req.walk == WALK_READ) ? walk_req.lane : LAST_LANE;
+      lane <= '0;
+      last_lane <= LAST_LANE;
     end else if (active) begin
       lane <= lane + LANE_WIDTH'(1);
       if (lane == last_lane) begin
@@ -125,14 +126,27 @@ module thb_lane_results
     end
   end
 
-  assign read_enable = active && walk != WALK_INIT;
+  // A window read goes straight to the RAM while no walk runs.
+  assign window_read = walk_req.valid && walk_req.walk == WALK_READ && !active;
+  assign read_enable = active && walk != WALK_INIT || window_read;
+
   // entries of one channel are LANE_SLOTS apart
   if (NC > 1) begin : g_channel_address
-    assign read_addr  = {channel[CHANNEL_ADDR_WIDTH-1:0], lane[LANE_ADDR_WIDTH-1:0]};
+    assign read_addr = window_read ?
+        {walk_req.channel[CHANNEL_ADDR_WIDTH-1:0], walk_req.lane[LANE_ADDR_WIDTH-1:0]} :
+        {channel[CHANNEL_ADDR_WIDTH-1:0], lane[LANE_ADDR_WIDTH-1:0]};
     assign write_addr = {channel[CHANNEL_ADDR_WIDTH-1:0], stage2_lane[LANE_ADDR_WIDTH-1:0]};
   end else begin : g_lane_address
-    assign read_addr  = lane[LANE_ADDR_WIDTH-1:0];
+    assign read_addr = window_read ? walk_req.lane[LANE_ADDR_WIDTH-1:0] : lane[LANE_ADDR_WIDTH-1:0];
     assign write_addr = stage2_lane[LANE_ADDR_WIDTH-1:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else begin
+      read_valid <= window_read;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -251,7 +265,7 @@ module thb_lane_results
     end else begin
       stage2_valid <= stage1_valid;
       stage2_last <= stage1_last;
-      stage2_write <= stage1_valid && walk != WALK_READ;
+      stage2_write <= stage1_valid;
       stage2_lane <= stage1_lane;
       stage2_entry <= updated;
       stage2_fail <= stage1_valid && stage1_fail;
@@ -282,13 +296,15 @@ module thb_lane_results
   assign tap_value = stage2_tap;
   assign fail_valid = stage2_fail;
   assign fail_lane = stage2_lane;
-  assign read_valid = stage2_valid && walk == WALK_READ;
-  assign read_result = stage2_entry;
+  assign read_result = stage1_entry;
 
   // invariants
   request_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_req.valid |-> !active && !stage1_valid && !stage2_valid);
+
+  window_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) window_read |=> !active);
 
   channel_present :
   assert property (@(posedge clk) disable iff (!rst_n) walk_req.valid |-> 32'(walk_req.channel) < NC);

@@ -47,11 +47,15 @@ module thb_lane_scan
 
   // op state
   logic                                    pending;
+  thb_lane_scan_kind_e                     queued_kind;
+  logic                                    queued_capture;
+  logic                                    queued_update;
+  logic                [WDR_LEN_WIDTH-1:0] queued_length;
+  logic                [  COUNT_WIDTH-1:0] queued_wait;
+  logic                [ WIR_MAX_BITS-1:0] queued_wir;
   thb_lane_scan_kind_e                     kind;
-  logic                                    capture;
+  thb_lane_scan_kind_e                     next_kind;
   logic                                    update;
-  logic                [WDR_LEN_WIDTH-1:0] length;
-  logic                [  COUNT_WIDTH-1:0] wait_cycles;
   logic                [ WIR_MAX_BITS-1:0] wir_shift;
   logic                [ WIR_MAX_BITS-1:0] wir_value;
   logic                [ WIR_MAX_BITS-1:0] channel_mask;
@@ -62,6 +66,7 @@ module thb_lane_scan
   logic                                    last_cycle;
   logic                                    starting;
   logic                                    done_q;
+  logic                                    finished;
   logic                                    wso_sync;
 
   // 1500 output flops
@@ -109,25 +114,41 @@ module thb_lane_scan
   assign scan_rsp.ready = !pending;
   assign starting = fall_edge && pending && (cycle == CYCLE_IDLE || cycle == CYCLE_GAP);
 
+  // The request waits in its own flops, so the op in its last cycle keeps its settings.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending <= 1'b0;
-      kind <= SCAN_WIR;
-      capture <= 1'b0;
-      update <= 1'b0;
-      length <= '0;
-      wait_cycles <= '0;
+      queued_kind <= SCAN_WIR;
+      queued_capture <= 1'b0;
+      queued_update <= 1'b0;
+      queued_length <= '0;
+      queued_wait <= '0;
+      queued_wir <= '0;
     end else if (scan_req.valid && !pending) begin
       pending <= 1'b1;
-      kind <= scan_req.kind;
-      capture <= scan_req.capture;
-      update <= scan_req.update;
-      length <= scan_req.length;
-      wait_cycles <= COUNT_WIDTH'(scan_req.wait_cycles);
+      queued_kind <= scan_req.kind;
+      queued_capture <= scan_req.capture;
+      queued_update <= scan_req.update;
+      queued_length <= scan_req.length;
+      queued_wait <= COUNT_WIDTH'(scan_req.wait_cycles);
+      queued_wir <= wir_value;
     end else if (starting) begin
       pending <= 1'b0;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind   <= SCAN_WIR;
+      update <= 1'b0;
+    end else if (starting) begin
+      kind   <= queued_kind;
+      update <= queued_update;
+    end
+  end
+
+  assign next_kind = starting ? queued_kind : kind;
+
 
   // op sequence, one step per falling edge
   always_comb begin
@@ -137,14 +158,14 @@ module thb_lane_scan
       CYCLE_IDLE, CYCLE_GAP: begin
         next_cycle = CYCLE_IDLE;
         if (pending) begin
-          case (kind)
+          case (queued_kind)
             SCAN_WIR: begin
               next_cycle = CYCLE_SHIFT;
               next_count = COUNT_WIDTH'(rcfg.wir_length) - COUNT_WIDTH'(1);
             end
             SCAN_WDR: begin
-              next_cycle = capture ? CYCLE_CAPTURE : CYCLE_SHIFT;
-              next_count = COUNT_WIDTH'(length) - COUNT_WIDTH'(1);
+              next_cycle = queued_capture ? CYCLE_CAPTURE : CYCLE_SHIFT;
+              next_count = COUNT_WIDTH'(queued_length) - COUNT_WIDTH'(1);
             end
             SCAN_RESET: begin
               next_cycle = CYCLE_RESET;
@@ -152,7 +173,7 @@ module thb_lane_scan
             end
             default: begin
               next_cycle = CYCLE_WAIT;
-              next_count = wait_cycles - COUNT_WIDTH'(1);
+              next_count = queued_wait - COUNT_WIDTH'(1);
             end
           endcase
         end
@@ -198,9 +219,15 @@ module thb_lane_scan
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_q <= 1'b0;
+      done_q   <= 1'b0;
+      finished <= 1'b1;
     end else begin
       done_q <= take && last_cycle;
+      if (take && last_cycle) begin
+        finished <= 1'b1;
+      end else if (starting) begin
+        finished <= 1'b0;
+      end
     end
   end
 
@@ -222,15 +249,15 @@ module thb_lane_scan
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wir_shift <= '0;
-    end else if (scan_req.valid && !pending) begin
-      wir_shift <= wir_value;
+    end else if (starting) begin
+      wir_shift <= queued_wir;
     end else if (take && cycle == CYCLE_SHIFT && kind == SCAN_WIR) begin
       wir_shift <= wir_shift >> 1;
     end
   end
 
-  assign buffer_start = starting && kind == SCAN_WDR;
-  assign buffer_length = length;
+  assign buffer_start = starting && queued_kind == SCAN_WDR;
+  assign buffer_length = queued_length;
   assign buffer_shift = take && cycle == CYCLE_SHIFT && kind == SCAN_WDR;
   assign buffer_shift_in = wso_sync;
 
@@ -244,12 +271,13 @@ module thb_lane_scan
       update_q  <= 1'b0;
       wsi_q     <= 1'b0;
     end else if (fall_edge) begin
-      wrstn_q   <= next_cycle != CYCLE_RESET;
-      select_q  <= kind == SCAN_WIR && (next_cycle == CYCLE_SHIFT || next_cycle == CYCLE_UPDATE);
+      wrstn_q <= next_cycle != CYCLE_RESET;
+      select_q  <= next_kind == SCAN_WIR && (next_cycle == CYCLE_SHIFT || next_cycle == CYCLE_UPDATE);
       capture_q <= next_cycle == CYCLE_CAPTURE;
-      shift_q   <= next_cycle == CYCLE_SHIFT;
-      update_q  <= next_cycle == CYCLE_UPDATE;
-      wsi_q     <= next_cycle == CYCLE_SHIFT && (kind == SCAN_WIR ? wir_shift[0] : buffer_first);
+      shift_q <= next_cycle == CYCLE_SHIFT;
+      update_q <= next_cycle == CYCLE_UPDATE;
+      wsi_q     <= next_cycle == CYCLE_SHIFT
+          && (next_kind == SCAN_WIR ? (starting ? queued_wir[0] : wir_shift[0]) : buffer_first);
     end else if (!running) begin
       wrstn_q <= 1'b1;
     end
@@ -288,8 +316,7 @@ module thb_lane_scan
       scan_req.valid && !scan_rsp.ready |=> scan_req.valid);
 
   no_request_in_shift :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scan_req.valid && !pending |-> cycle != CYCLE_SHIFT && cycle != CYCLE_CAPTURE);
+  assert property (@(posedge clk) disable iff (!rst_n) scan_req.valid && !pending |-> finished);
 
   done_after_op :
   assert property (@(posedge clk) disable iff (!rst_n) scan_rsp.done |-> $past(
