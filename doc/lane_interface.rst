@@ -160,12 +160,17 @@ the scan buffer out on ``wsi`` and puts the bits of ``wso`` in their place, so
 after the op bits 0 to L - 1 of the buffer hold the value shifted out, and bits
 from L upwards are undefined.
 
-The next op starts in the WRCK cycle after the gap when it is requested no later
-than 3H - 4 cycles of ``clk`` after the previous op's last WSO sample. Otherwise
-it starts at the first falling edge of WRCK after it is requested, so there are
-never more than ``ceil((h + 4) / 2H)`` idle WRCK cycles after a handshake or walk
-of h cycles of ``clk``. The engines of the block request their next op within 4
-cycles whenever no PHY handshake or walk comes between.
+A request is accepted whenever no other request waits, and the op starts at a
+falling edge of WRCK. Let x be the number of ``clk`` cycles from the cycle in
+which an op reports done to the cycle in which the next request is accepted (1
+when it is accepted in the very next cycle). The next op then starts after
+
+    g(x) = max(1, ceil((x + 5 - H) / 2H))
+
+idle WRCK cycles, counting the gap, so it follows the gap directly whenever
+x <= 3H - 5. WRCK starts when a command starts, and its first op starts after
+max(1, ceil((x + 1) / 2H)) WRCK cycles, x here counting from the first cycle of
+WRCK. WRCK stops at the end of the gap of the last op.
 
 Registers
 ---------
@@ -645,32 +650,66 @@ below tREFI, and ``CHECK_WDOG`` above T_check plus two tRFC.
 Step timing
 -----------
 
-With P = 2H cycles of ``clk`` in a WRCK cycle, Lw, Lb (``LEN_BND``), Lr
-(``LEN_REPAIR``), Ls (``LEN_SEED``), Lk (``LEN_STICKY``), N lanes, W code bits, S
-taps, K = ``HR_WAIT`` and the PHY's response times d (drive), s (sample) and c
-(check) in cycles of ``clk``, each step lasts the following number of WRCK
-cycles. A walk of the lane results RAM lasts N + 4 cycles of ``clk``. Each term
-``ceil(x / P)`` may be one cycle more, and the step boundaries add at most one
-cycle each.
+A command lasts the initial cycles of its first op plus the sum of
+(L_i + g(x_(i+1))) over its ops, where L_i is the length of op i without its gap
+(Lw + 1 for a WIR op, L + c + u for a WDR op, 4 for RESET and K for WAIT),
+x_(i+1) is the x of the op that follows, and the last op counts g = 1. The
+table gives, for every op of every step, its length and x, in terms of Lw, Lb
+(``LEN_BND``), Lr (``LEN_REPAIR``), Ls (``LEN_SEED``), Lk (``LEN_STICKY``), K
+(``HR_WAIT``), N lanes, W code bits, S taps, and the PHY's response times d, s
+and c. A response time counts the cycles from the first cycle of the request to
+the cycle of its acknowledge (0 when the
+acknowledge comes in the first cycle). The x of the first op of a step is given
+for the step that precedes it in a full flow.
 
-==============  ======================================================================
-step            WRCK cycles
-==============  ======================================================================
-HARD_READ       3 (Lw + 2) + 2 (Lr + 2)
-ICT             3 (Lw + 2) + 4W (Lb + 2) + 2W ceil((d + 4) / P) + 2W ceil((s + 4) / P)
-                + ceil((N + 4) / P)
-SOFT_REPAIR     2 (Lw + 2) + (Lr + 2) + ICT
-TRAIN_READ      2 (Lw + 2) + (Ls + 2) + S ceil((c + N + 8) / P) + 2 ceil((N + 4) / P)
-TRAIN_WRITE     2 (Lw + 2) + S (2 Lk + 4) + S ceil((c + 8) / P) + 2 ceil((N + 4) / P)
-HARD_REPAIR     2 (Lw + 2) + 3 (Lr + 2) + (K + 1)
-WRAPPER_RESET   5 + NUM_CHANNELS (Lw + Lr + 4) + (Lw + 2)
-RAW             (Lw + 2) + (L + c + u + 1)
-==============  ======================================================================
+==============  ==============================  =========  ========================================
+step            op                              L          x
+==============  ==============================  =========  ========================================
+HARD_READ       WIR, hard repair                Lw + 1     first op, or 4 after the previous channel
+                WDR capture                     Lr + 1     1
+                WIR, soft repair                Lw + 1     2
+                WDR update, zeros               Lr + 1     2
+                WIR, bypass                     Lw + 1     2
+ICT             WIR, boundary capture           Lw + 1     3
+                2W x WDR capture                Lb + 1     d + 2, then d + 4
+                WIR, boundary drive             Lw + 1     2
+                2W x WDR update                 Lb + 1     2, then s + 4
+                WIR, bypass                     Lw + 1     s + N + 5
+SOFT_REPAIR     WIR, soft repair                Lw + 1     7
+                WDR update, soft codes          Lr + 1     2
+                WIR, bypass                     Lw + 1     2
+                then ICT                                   3 for its first op
+TRAIN_READ      WIR, read pattern               Lw + 1     N + 10
+                WDR update, seed                Ls + 1     2
+                WIR, bypass                     Lw + 1     S (c + N + 6) + N + 4
+TRAIN_WRITE     WIR, sticky                     Lw + 1     N + 4
+                S x WDR update, zeros           Lk + 1     3, then 5
+                S x WDR capture                 Lk + 1     c + 3
+                WIR, bypass                     Lw + 1     2N + 7
+HARD_REPAIR     WIR, hard repair                Lw + 1     first op
+                WDR capture                     Lr + 1     1
+                WDR update, codes               Lr + 1     3
+                WAIT                            K          1
+                WDR capture, read-back          Lr + 1     1
+                WIR, bypass                     Lw + 1     2
+WRAPPER_RESET   RESET                           4          first op
+                per channel WIR, soft repair    Lw + 1     1 after RESET, else 2
+                per channel WDR update          Lr + 1     2
+                WIR, bypass                     Lw + 1     2
+RAW             WIR, ``RAW_OPC``                Lw + 1     first op
+                WDR of ``RAW_CTRL``             L + c + u  1
+==============  ==============================  =========  ========================================
 
-A full flow on a channel is HARD_READ + ICT + TRAIN_READ + TRAIN_WRITE, plus
-SOFT_REPAIR when a group was repairable, and the flow is the sum over the
-channels of ``CHAN_MASK``. The longest check takes c = T_check. With the reset
-values (H = 8, Lw = 8, STEP = 1, so S = 64), MAP_HBM2, and a PHY that answers a
-drive or sample in 16 cycles and a check in T_check = 320 cycles, a channel
-without faults takes 178 (HARD_READ) + 6,028 (ICT) + 2,126 (TRAIN_READ) +
-22,636 (TRAIN_WRITE) = 30,968 WRCK cycles.
+The x of a first op, counted from the first cycle of WRCK, is 2 for FLOW,
+N + 4 for a single TRAIN_READ or TRAIN_WRITE and 1 for every other command, so
+the first op starts after one WRCK cycle unless the clear walk of a training
+step is longer than 2H - 1 cycles. A refused hard repair ends after its first
+WDR with the bypass (x = 2).
+
+With every x at most 3H - 5 a step costs the sum of L + 1 over its ops, and a
+PHY response or a walk adds cycles only where g exceeds 1. With the reset values
+(H = 8, Lw = 8, STEP = 1, so S = 64), MAP_HBM2 (N = 184, W = 8) and a PHY that
+answers a drive or a sample with d = s = 16 and a check with c = 320, a full
+flow on one channel without faults takes 1 + 178 (HARD_READ) + 6,035 (ICT) +
+2,116 (TRAIN_READ) + 22,507 (TRAIN_WRITE) = 30,837 WRCK cycles, each step
+counted with the gap after its last op.
