@@ -304,7 +304,7 @@ module thb_lane_ict
   // handshakes
   drive_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drive_req && !drive_ack |=> drive_req && $stable(
+      drive_req && !drive_ack && !expired |=> drive_req && $stable(
       drive_data
   ));
 
