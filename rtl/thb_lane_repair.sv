@@ -182,9 +182,11 @@ module thb_lane_repair
     for (int group = 0; group < NUM_GROUPS; group++) begin
       for (int index = 0; index < CODE_WIDTH; index++) begin
         read_codes[group][index] =
-            buffer_data[BIT_INDEX_WIDTH'(int'(MAP.groups[group].offset) + index)];
-        buffer_load_data[BIT_INDEX_WIDTH'(int'(MAP.groups[group].offset) + index)] =
-            (state == STATE_LOAD_PROGRAM) ? program_codes[group][index] : scan_codes[group][index];
+            buffer_data[BIT_INDEX_WIDTH'(MAP.groups[group].offset)+BIT_INDEX_WIDTH'($unsigned(
+            index))];
+        buffer_load_data[BIT_INDEX_WIDTH'(MAP.groups[group].offset)+
+                         BIT_INDEX_WIDTH'($unsigned(index))] = (state == STATE_LOAD_PROGRAM) ?
+            program_codes[group][index] : scan_codes[group][index];
       end
     end
   end

@@ -34,6 +34,7 @@ module thb_lane_results
   localparam int unsigned ADDR_WIDTH = CHANNEL_ADDR_WIDTH + LANE_ADDR_WIDTH;
   localparam int unsigned DEPTH = NC << LANE_ADDR_WIDTH;
   localparam int unsigned ENTRY_WIDTH = $bits(thb_lane_result_t);
+  localparam int unsigned LANE_SPACE = 1 << LANE_WIDTH;
   localparam logic [LANE_WIDTH-1:0] LAST_LANE = LANE_WIDTH'(NUM_LANES - 1);
 
   // walk in progress
@@ -69,10 +70,14 @@ module thb_lane_results
   logic             [  ENTRY_WIDTH-1:0]                 read_data;
 
   // lane properties from the map
-  logic             [    MAX_LANES-1:0]                 spare_in_use;
-  logic             [    MAX_LANES-1:0]                 read_lane;
-  logic             [    MAX_LANES-1:0]                 write_lane;
-  logic             [    MAX_LANES-1:0][LANE_WIDTH-1:0] phy_index;
+  // lane vectors widened to every value of a lane number
+  logic             [   LANE_SPACE-1:0]                 spare_in_use;
+  logic             [   LANE_SPACE-1:0]                 read_lane;
+  logic             [   LANE_SPACE-1:0]                 write_lane;
+  logic             [   LANE_SPACE-1:0][LANE_WIDTH-1:0] phy_index;
+  logic             [   LANE_SPACE-1:0]                 pass_all;
+  logic             [   LANE_SPACE-1:0]                 fail_to_all;
+  logic             [   LANE_SPACE-1:0]                 fail_from_all;
   logic                                                 trained;
   logic                                                 of_direction;
   logic                                                 lane_pass;
@@ -162,7 +167,10 @@ module thb_lane_results
   end
 
   assign stage1_entry = thb_lane_result_t'(read_data);
-  assign lane_pass = pass[stage1_lane];
+  assign pass_all = LANE_SPACE'(pass);
+  assign fail_to_all = LANE_SPACE'(fail_to);
+  assign fail_from_all = LANE_SPACE'(fail_from);
+  assign lane_pass = pass_all[stage1_lane];
   assign trained = (write_dir ? write_lane[stage1_lane] : read_lane[stage1_lane])
       && !spare_in_use[stage1_lane];
   assign of_direction = write_dir ? write_lane[stage1_lane] : read_lane[stage1_lane];
@@ -190,8 +198,8 @@ module thb_lane_results
         updated.tap_write = reset_tap[channel];
       end
       WALK_RECORD: begin
-        updated.fail_to   = fail_to[stage1_lane];
-        updated.fail_from = fail_from[stage1_lane];
+        updated.fail_to   = fail_to_all[stage1_lane];
+        updated.fail_from = fail_from_all[stage1_lane];
       end
       WALK_CLEAR: begin
         updated.run_active = 1'b0;
