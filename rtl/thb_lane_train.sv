@@ -133,6 +133,7 @@ module thb_lane_train
       end
       if (fail_valid) begin
         fail_q[fail_lane] <= 1'b1;
+        err.eye_min <= 1'b1;
       end
       case (state)
         STATE_IDLE: begin
