@@ -15,15 +15,16 @@ registers that software loads from the device data sheet.
 Parameters
 ----------
 
-The build parameter is ``CFG`` of type ``thb_lane_cfg_t``.
+The top takes the four fields of the configuration struct ``thb_lane_cfg_t``
+as parameters and builds the struct from them for its units.
 
 ============  =============================  =========  ==============================================
-field         range                          default    meaning
+parameter     range                          default    meaning
 ============  =============================  =========  ==============================================
 NUM_CHANNELS  1 to 8                         8          channels served, numbered from 0
 MAX_WDR_BITS  192 to 2048                    512        scan buffer length, the longest WDR scan
 TAP_WIDTH     4 to 8                         6          bits of a PHY delay tap, 2^TAP_WIDTH taps
-LANE_MAP      MAP_HBM2, MAP_TEST             MAP_HBM2   lane map of every channel
+LANE_MAP      0 (MAP_HBM2), 1 (MAP_TEST)     0          lane map of every channel
 ============  =============================  =========  ==============================================
 
 MAX_WDR_BITS must be at least the longest data register of the lane map
@@ -32,9 +33,10 @@ MAX_WDR_BITS must be at least the longest data register of the lane map
 Ports
 -----
 
-The APB, PHY and 1500 ports are packed structs whose types are parameters
+The APB and PHY ports are packed structs whose types are parameters
 (``apb_req_t``, ``apb_rsp_t``, ``phy_req_t`` and ``phy_rsp_t``), with the
-defaults of ``thb_lane_pkg``. PHY vectors have ``MAX_LANES`` (192) bits indexed
+defaults of ``thb_lane_pkg``, and the 1500 outputs are one struct
+(``thb_lane_wsp_t``). PHY vectors have ``MAX_LANES`` (192) bits indexed
 by the PHY index of the lane map, and bits above the map's lanes are driven 0
 and ignored.
 
@@ -104,8 +106,9 @@ together with ``rst_n``.
 
 After ``rst_n`` rises, the block initializes the lane results RAM (status
 ``INIT``). For every channel it writes every lane's taps in force to the
-channel's ``reset_tap`` and clears every result. This takes one walk of N + 4
-cycles of ``clk`` per channel, N being the lane count of the map.
+channel's ``reset_tap`` and clears every result. This takes N + 4 cycles of
+``clk`` per channel, N being the lane count of the map (1,504 cycles for eight
+channels of MAP_HBM2).
 Registers can be accessed from the first cycle after reset, but every command
 written during ``INIT`` is refused.
 
@@ -333,15 +336,15 @@ CANDIDATE                  27:24   candidate code of the last test (Repair)
 
 A ``LANE_SEL`` write while idle reads the lane's entry from the lane results
 RAM into ``LANE_RESULT0`` to ``LANE_RESULT2``, which hold it until the next
-``LANE_SEL`` write. The window is loaded two cycles after the write, before the
-next transfer can read it. Lane numbers at or above the map's lane count, and
-channels at or above NUM_CHANNELS, read zero.
+``LANE_SEL`` write. The RAM is read in the cycle that ends the write, so the
+window is loaded before the next transfer can read it. Lane numbers at or above
+the map's lane count, and channels at or above NUM_CHANNELS, read zero.
 
 =========================  ======  ===========================================================
 LANE_RESULT field          bits    meaning
 =========================  ======  ===========================================================
-0: FAIL_TO                 0       failed the to-device interconnect test
-0: FAIL_FROM               1       failed the from-device interconnect test
+0: FAIL_TO                 0       failed the last to-device interconnect test
+0: FAIL_FROM               1       failed the last from-device interconnect test
 0: TRAIN_FAIL_READ         2       read eye below ``MIN_EYE``
 0: TRAIN_FAIL_WRITE        3       write eye below ``MIN_EYE``
 0: TAP_READ                15:8    read tap in force
