@@ -311,6 +311,13 @@ module thb_lane_ict
   drive_drops_after_ack :
   assert property (@(posedge clk) disable iff (!rst_n) drive_req && drive_ack |=> !drive_req);
 
+  sample_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sample_req && !sample_ack && !expired |=> sample_req);
+
+  drive_en_covers_request :
+  assert property (@(posedge clk) disable iff (!rst_n) drive_req |-> drive_en);
+
   sample_drops_after_ack :
   assert property (@(posedge clk) disable iff (!rst_n) sample_req && sample_ack |=> !sample_req);
 

@@ -360,7 +360,9 @@ module thb_lane_repair
 
         // hard repair: refusal, program, wait and read-back
         STATE_CHECK: begin
-          if (program_groups == '0 || refused_groups != '0) begin
+          if (abort) begin
+            state <= STATE_BYPASS;
+          end else if (program_groups == '0 || refused_groups != '0) begin
             err.hr_refused <= 1'b1;
             state <= STATE_BYPASS;
           end else begin

@@ -349,6 +349,15 @@ module thb_lane_train
   assign step_rsp.err = (state == STATE_DONE) ? err : '0;
 
   // handshakes and invariants
+  check_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_req && !check_ack && watchdog != '0 |=> check_req && $stable(
+      check_write
+  ));
+
+  active_in_check :
+  assert property (@(posedge clk) disable iff (!rst_n) check_req |-> training_active[channel]);
+
   check_drops_after_ack :
   assert property (@(posedge clk) disable iff (!rst_n) check_req && check_ack |=> !check_req);
 
