@@ -57,14 +57,19 @@ Only one engine is active at a time, so flow control forwards the scan request
 of the active one to the scan engine (``thb_lane_scan_req_t``, valid and ready)
 and broadcasts the op's done pulse. An engine loads the scan buffer in the cycle
 before its request. The three load ports of the buffer are one-hot, which an
-assertion checks.
+assertion checks. The scan engine accepts the next request as soon as the
+previous op has reported done, even while that op's last cycle is still on the
+port, and keeps it in flops of its own until its first falling edge, so the op
+in progress never sees the settings of the next.
 
 The lane results unit takes one ``thb_lane_walk_req_t`` at a time from flow
 control, which multiplexes the requests of the engines, its own initialization
 and the register window. A walk visits every lane of one channel in lane order
 and ends with a done pulse. Per-lane tap writes and training failures leave the
 walker as strobes, which the training unit turns into PHY delay writes and a
-failure vector.
+failure vector. A read of the lane window bypasses the walker. It reads the RAM
+in the cycle that ends the APB write, which is safe because the window can be
+selected only while no command runs.
 
 The engines see the channel in work through flat lane-order vectors (fail bits,
 pass bits, codes in force). The lane map is a constant, so every lookup of a
@@ -78,14 +83,16 @@ The lane results RAM holds one 63-bit entry (``thb_lane_result_t``) per lane and
 channel, at address channel x LANE_SLOTS + lane. For MAP_HBM2 that is 2,048
 entries with eight channels and 256 with one, above the wrapper's flop limit in
 both cases, so it is built from 128x64 register file macros. MAP_TEST needs 16
-entries per channel and stays in flops. The RAM has no reset, and the
-initialization walk after ``rst_n`` writes every entry before any other walk
-reads it.
+entries per channel and stays in flops up to four channels. The RAM has no
+reset. The initialization walk after ``rst_n`` writes the entry of every lane of
+the map before any other walk or window read can reach it, and the entries
+above the map's lanes are never read.
 
 Everything else is flops: the scan buffer (MAX_WDR_BITS bits and a one-hot
 insert mask of the same length), the fail vectors of the channel in work (two
-times 192 bits), the group state of every channel (8 x 18 groups, 19 bits each)
-and the registers.
+times 192 bits), the group state of every channel (8 x 18 groups of 17 bits),
+the codes in force that drive the remap ports (8 x 18 x 4 bits) and the
+registers.
 
 Timing at 425 MHz
 -----------------
@@ -120,3 +127,11 @@ Departures from the plan
   boundary instruction.
 * The taps in force of every lane are seeded from the PHY's ``reset_tap`` by a
   walk after reset, because the RAM has no reset.
+* A wrapper reset rescans the soft codes of every channel, not only those of
+  the channel mask, because WRSTN clears the soft codes of the whole stack. An
+  abort waits for the rescan to end for the same reason.
+* ``training_active`` covers both sweeps of a training step, so traffic does not
+  return to the channel between the read and the write sweep.
+* The top takes the four fields of the configuration struct as plain
+  parameters and builds the struct, so that a command line can set them. The
+  units take the struct.
