@@ -442,8 +442,8 @@ channel keeps what its finished steps wrote, and its bit in ``DONE_MASK`` stays
 Errors
 ------
 
-Each channel has its own causes in ``ERR_CAUSEc``. A cause is set by the event
-below and cleared only by software. Setting a cause of any channel also sets
+Each channel has its own causes in ``ERR_CAUSEc``. A cause is set when the
+step that found it ends, and is cleared only by software. Setting a cause of any channel also sets
 the same bit of ``INT_STATUS``. ``irq`` is high in the cycle after any bit of
 ``INT_STATUS & INT_ENABLE`` is 1.
 
@@ -455,14 +455,14 @@ bit  cause            set when                                                  
                       a group
 3    REPAIR_FAILED    a lane of a group repaired in the step fails the re-test        goes on
 4    NO_SPARE         the spare of a group with no code in force fails                goes on
-5    EYE_MIN          a trained lane's longest run is below ``MIN_EYE``               keeps the lane's tap in force
+5    EYE_MIN          a trained lane fails the minimum eye (Training)                 keeps the lane's tap in force
 6    HR_REFUSED       a hard repair finds no group to program, or a group to          ends the command, nothing
                       program that already holds a hard code                          programmed
 7    HR_MISMATCH      the hard-repair read-back differs from the expected codes       ends the command
-8    ACK_WDOG         ``drive_ack`` or ``sample_ack`` missing for ``ACK_WDOG``        drops the request, ends the
-                      cycles                                                          channel's step
-9    CHECK_WDOG       ``check_ack`` missing for ``CHECK_WDOG`` cycles                 drops the request, restores
-                                                                                      taps, ends the channel's step
+8    ACK_WDOG         no ``drive_ack`` or ``sample_ack`` in the first                 drops the request, ends the
+                      ``ACK_WDOG`` + 1 cycles of the request                          channel's step
+9    CHECK_WDOG       no ``check_ack`` in the first ``CHECK_WDOG`` + 1 cycles of      drops the request, restores
+                      the request                                                     taps, ends the channel's step
 ===  ===============  ==============================================================  =============================
 
 Lane map
@@ -581,8 +581,9 @@ hard codes read back become the groups' hard codes. From the program scan until
 the read-back ends ``STATUS.HR_PROGRAM`` is 1.
 
 The WRAPPER_RESET command runs a RESET op, then for every channel (whatever
-``CHAN_MASK`` holds, because WRSTN clears them all) a WIR op of ``OPC_SOFT_REPAIR`` and a WDR op that shifts the
-channel's soft codes with update, then bypass. ``remap`` does not change, and
+``CHAN_MASK`` holds, because WRSTN clears them all) a WIR op of
+``OPC_SOFT_REPAIR`` and a WDR op that shifts the channel's soft codes with
+update, then bypass. ``remap`` does not change, and
 the device is back in agreement with it when the rescan ends.
 
 Training
@@ -595,8 +596,10 @@ lanes with a sticky bit, in both cases except the spare of a group with a code
 in force. The PHY's broadcast changes exactly these lanes of its direction.
 
 ``training_active`` of the channel rises with the first delay write of a
-training step and falls after the last per-lane tap write of the step, or of
-the restore after an abort or watchdog.
+training step and falls when the step ends, after the last per-lane tap write
+(of the final taps, or of the restore after an abort or watchdog) and the
+bypass load that follows it. In a full flow the read and the write sweep are one
+step.
 
 A training step first clears the eye state of its direction in the RAM (one
 walk). For every tap it writes the tap to all lanes by one broadcast, runs one
@@ -619,8 +622,7 @@ becomes the longest. A failing lane closes its open run. Ties keep the earlier
 run. At the end of the sweep the centre of each trained lane is its longest
 run's start plus half its length, rounded down. A lane that never passed, or
 whose longest run is shorter than ``MIN_EYE``, fails training and keeps its tap
-in force, and every
-other trained lane takes its centre as its tap in force. Every lane of the
+in force, and every other trained lane takes its centre as its tap in force. Every lane of the
 direction, trained or not, then gets one per-lane write of its tap in force.
 
 An abort or a check watchdog in a sweep skips the centre rule, writes every
