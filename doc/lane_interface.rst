@@ -442,10 +442,10 @@ channel keeps what its finished steps wrote, and its bit in ``DONE_MASK`` stays
 Errors
 ------
 
-Each channel has its own causes in ``ERR_CAUSEc``. A cause is set when the
-step that found it ends, and is cleared only by software. Setting a cause of any channel also sets
-the same bit of ``INT_STATUS``. ``irq`` is high in the cycle after any bit of
-``INT_STATUS & INT_ENABLE`` is 1.
+Each channel has its own causes in ``ERR_CAUSEc``. A cause is set when the step
+that found it ends, and is cleared only by software. Setting a cause of any
+channel also sets the same bit of ``INT_STATUS``. ``irq`` is high in the cycle
+after any bit of ``INT_STATUS & INT_ENABLE`` is 1.
 
 ===  ===============  ==============================================================  =============================
 bit  cause            set when                                                        the block then
@@ -622,8 +622,9 @@ becomes the longest. A failing lane closes its open run. Ties keep the earlier
 run. At the end of the sweep the centre of each trained lane is its longest
 run's start plus half its length, rounded down. A lane that never passed, or
 whose longest run is shorter than ``MIN_EYE``, fails training and keeps its tap
-in force, and every other trained lane takes its centre as its tap in force. Every lane of the
-direction, trained or not, then gets one per-lane write of its tap in force.
+in force, and every other trained lane takes its centre as its tap in force.
+Every lane of the direction, trained or not, then gets one per-lane write of its
+tap in force.
 
 An abort or a check watchdog in a sweep skips the centre rule, writes every
 lane of the direction back to its tap in force by per-lane writes, loads
