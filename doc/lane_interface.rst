@@ -120,11 +120,13 @@ The 1500 port
 -------------
 
 WRCK is divided from ``clk``. Each half period lasts H = ``WRCK_HALF`` cycles
-of ``clk`` (at least 4), so a WRCK cycle lasts 2H cycles. WRCK runs while the
-block is busy and stops low when a command has ended. Every 1500 output is
-driven from a flop. ``wrstn``, ``select_wir``, ``capture_wr``, ``shift_wr``,
-``update_wr`` and ``wsi`` change only in the ``clk`` cycle in which WRCK falls,
-and are stable at the rising edge, where the device samples them.
+of ``clk`` (at least 4), so a WRCK cycle lasts 2H cycles. WRCK starts low when
+a command starts, rises H cycles later, and stops low at the end of the command
+(it does not run during ``INIT``). Every 1500 output is driven from a flop.
+``wrstn``, ``select_wir``, ``capture_wr``, ``shift_wr``, ``update_wr`` and
+``wsi`` change only in the ``clk`` cycle in which WRCK falls, and are stable at
+the rising edge, where the device samples them. The one exception is the rise of
+``wrstn`` in the first cycle after ``rst_n``, while WRCK is stopped low.
 
 The device changes WSO after the falling edge of WRCK. ``wso`` passes through a
 two-flop synchronizer and is taken three ``clk`` cycles after the cycle in which
