@@ -365,7 +365,7 @@ module thb_lane_flow
     end
   end
 
-  // scan requests: the raw scan of its own, else the engine of the step
+  // scan requests of the raw scan or of the engine at work
   always_comb begin
     raw_scan_req = '0;
     raw_scan_req.valid = raw_sent && (state == STATE_RAW_WIR || state == STATE_RAW_WAIT);

@@ -83,7 +83,7 @@ module thb_lane_ict
   thb_lane_err_t                      err;
   logic                               last_pattern;
 
-  // lanes compared: their direction, and not a spare that carries a repaired lane
+  // lanes compared in each direction, except a spare that carries a repaired lane
   always_comb begin
     spare_in_use = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -102,7 +102,7 @@ module thb_lane_ict
     end
   end
 
-  // pattern bit of each lane: bit bit_index of the code lane + 1, inverted in the second half
+  // pattern bit of each lane, from its code lane + 1, inverted in the second half
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pattern <= '0;

@@ -121,7 +121,7 @@ module thb_lane_repair
     end
   end
 
-  // failing lanes; lanes that failed training count only in groups without a code in force
+  // failing lanes, where a training failure counts only in a group without a code in force
   always_comb begin
     no_code_lane = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -191,8 +191,8 @@ module thb_lane_repair
     end
   end
 
-  // soft codes to scan: none after a hard-repair read, the candidates added by a soft repair, and
-  // the codes kept for a rescan
+  // soft codes to scan, zero after a hard-repair read, with the candidates added by a soft repair,
+  // or as kept for a rescan
   always_comb begin
     scan_codes = '0;
     program_codes = '0;
