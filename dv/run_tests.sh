@@ -35,6 +35,10 @@ run_one() {
       files=dv/unit/${name#unit_}/files.f
       top=$(sed -n 's/^\/\/ top: *//p' "$files" | head -n 1)
       ;;
+    lane_*)
+      files=dv/lane/files.f
+      top=$(sed -n 's/^\/\/ top: *//p' "$files" | head -n 1)
+      ;;
     *)
       files=dv/tb.f
       top=tb
