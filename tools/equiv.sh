@@ -9,7 +9,7 @@ stages=$3
 file_list=$4
 top_file=$5
 shift 5
-top=thb_syn_top
+top=${SYNTH_TOP:-thb_syn_top}
 lib_dir=${PLATFORM_DIR:-$FLOW_HOME/platforms/asap7}/lib/NLDM
 
 libs=()

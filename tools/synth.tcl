@@ -6,7 +6,12 @@ if {$sdc_file eq ""} {
 if {$threads eq ""} {
   set threads 2
 }
-set top thb_syn_top
+# the controller unless SYNTH_TOP and SYNTH_UNITS name another block
+if {[info exists env(SYNTH_TOP)]} {
+  set top $env(SYNTH_TOP)
+} else {
+  set top thb_syn_top
+}
 
 if {[info exists env(PLATFORM_DIR)]} {
   set platform_dir $env(PLATFORM_DIR)
@@ -136,15 +141,19 @@ proc add_to_group {end start slack} {
 }
 set groups [dict create]
 
-set units {
-  "front end"       u_top/u_fe/*
-  "scheduler PC0"   {u_top/g_sched[0].u_sched/*}
-  "scheduler PC1"   {u_top/g_sched[1].u_sched/*}
-  "timing engine"   u_top/u_timing/*
-  "refresh"         u_top/u_refresh/*
-  "command path"    u_top/u_cmd_path/*
-  "ECC"             u_top/u_ecc/*
-  "registers"       u_top/u_regs/*
+if {[info exists env(SYNTH_UNITS)]} {
+  set units $env(SYNTH_UNITS)
+} else {
+  set units {
+    "front end"       u_top/u_fe/*
+    "scheduler PC0"   {u_top/g_sched[0].u_sched/*}
+    "scheduler PC1"   {u_top/g_sched[1].u_sched/*}
+    "timing engine"   u_top/u_timing/*
+    "refresh"         u_top/u_refresh/*
+    "command path"    u_top/u_cmd_path/*
+    "ECC"             u_top/u_ecc/*
+    "registers"       u_top/u_regs/*
+  }
 }
 
 # per unit figures, endpoints inside the unit
