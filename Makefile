@@ -105,6 +105,21 @@ synth:
 	  > $(BUILD)/synth/synth.log 2>&1 || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
 	@cat $(BUILD)/synth/summary.txt
 
+# lane sequencer synthesis at the default build, by unit
+LANE_SYN_TOP := syn/lane/thb_lane_syn_top.sv
+LANE_SDC := syn/lane/thb_lane.sdc
+LANE_UNITS := "registers" u_top/u_regs/* "flow control" u_top/u_flow/* "scan engine" u_top/u_scan/* \
+  "scan buffer" u_top/u_buffer/* "interconnect" u_top/u_ict/* "repair" u_top/u_repair/* \
+  "training" u_top/u_train/* "lane results" u_top/u_results/*
+LANE_SYNTH_ENV := SYNTH_TOP=thb_lane_syn_top SYNTH_UNITS='$(LANE_UNITS)'
+
+.PHONY: lane-synth
+lane-synth:
+	@mkdir -p $(BUILD)/lane-synth
+	$(LANE_SYNTH_ENV) $(SYNTH_RUN) $(BUILD)/lane-synth $(LANE_F) $(LANE_SYN_TOP) $(LANE_SDC) $(JOBS) \
+	  > $(BUILD)/lane-synth/synth.log 2>&1 || { tail -20 $(BUILD)/lane-synth/synth.log; exit 1; }
+	@cat $(BUILD)/lane-synth/summary.txt
+
 # layout at the parameters of PNR_PARAMS (NAME=VALUE ..), default size if empty
 PNR_PARAMS ?=
 PNR_BUILD := $(abspath $(BUILD)/pnr)
