@@ -161,5 +161,52 @@ pnr:
 	@if [ -s $(PNR_BUILD)/failed ]; then echo "pnr failed:"; sed 's/^/  /' $(PNR_BUILD)/failed; exit 1; fi
 	@echo "pnr: every step passed"
 
+# lane sequencer layout of the default build, with the checks of pnr
+LANE_PNR_BUILD := $(abspath $(BUILD)/lane-pnr)
+LANE_PNR_FLOW_DIR := $(LANE_PNR_BUILD)/flow
+LANE_PNR_REPORTS := $(LANE_PNR_FLOW_DIR)/reports/asap7/thb_lane/base
+LANE_PNR_RESULTS := $(LANE_PNR_FLOW_DIR)/results/asap7/thb_lane/base
+LANE_PNR_LOGS := $(LANE_PNR_FLOW_DIR)/logs/asap7/thb_lane/base
+LANE_GATE_TEST := lane_command_after_reset
+LANE_GATE_MODELS := $(GATE_MODELS)
+
+.PHONY: lane-pnr
+lane-pnr:
+	@rm -rf $(LANE_PNR_BUILD) && mkdir -p $(LANE_PNR_BUILD)/synth $(LANE_PNR_BUILD)/gate && touch $(LANE_PNR_BUILD)/failed
+	$(LANE_SYNTH_ENV) $(SYNTH_RUN) $(LANE_PNR_BUILD)/synth $(LANE_F) $(LANE_SYN_TOP) $(LANE_SDC) $(JOBS) \
+	  $(LANE_PNR_BUILD)/synth/stages > $(LANE_PNR_BUILD)/synth/synth.log 2>&1 \
+	  || { tail -20 $(LANE_PNR_BUILD)/synth/synth.log; exit 1; }
+	@cat $(LANE_PNR_BUILD)/synth/summary.txt
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/lane/config.mk) WORK_HOME=$(LANE_PNR_FLOW_DIR) NUM_CORES=$(JOBS) \
+	  PNR_NETLIST=$(LANE_PNR_BUILD)/synth/thb_lane_syn_top.v > $(LANE_PNR_BUILD)/flow.log 2>&1 \
+	  || { tail -30 $(LANE_PNR_BUILD)/flow.log; exit 1; }
+	python3 syn/pnr/check_reports.py $(LANE_PNR_REPORTS) $(LANE_PNR_LOGS) || echo "layout reports" >> $(LANE_PNR_BUILD)/failed
+	$(LANE_SYNTH_ENV) $(EQUIV_RUN) $(LANE_PNR_BUILD)/equiv $(LANE_PNR_RESULTS)/6_final.v $(LANE_PNR_BUILD)/synth/stages \
+	  $(LANE_F) $(LANE_SYN_TOP) || echo "equivalence of the routed netlist" >> $(LANE_PNR_BUILD)/failed
+	@# the lane bench with the netlist in place of the RTL
+	@if [ -f dv/lane/files.f ] && grep -q "^$(LANE_GATE_TEST) " dv/lane/tests.txt; then \
+	  grep -v -e '^rtl/' -e '^dv/sva/' dv/lane/files.f > $(LANE_PNR_BUILD)/gate/tb.f; \
+	  $(SIM_RUN) $(SIM_GATE_OPTS) rtl/thb_lane_pkg.sv $(LANE_GATE_MODELS) $(LANE_PNR_BUILD)/synth/thb_lane_syn_top.v \
+	    syn/lane/thb_lane_top_netlist.sv -f $(LANE_PNR_BUILD)/gate/tb.f $(SIM_TOP_OPT) thb_lane_tb $(SIM_SEED_OPT) 1 \
+	    +TEST=$(LANE_GATE_TEST) > $(LANE_PNR_BUILD)/gate/test.log 2>&1 && grep -H "TEST PASSED" $(LANE_PNR_BUILD)/gate/test.log \
+	    || { tail -20 $(LANE_PNR_BUILD)/gate/test.log; echo "gate-level $(LANE_GATE_TEST)" >> $(LANE_PNR_BUILD)/failed; }; \
+	else \
+	  echo "gate-level test $(LANE_GATE_TEST) missing from dv/lane"; \
+	  echo "gate-level test $(LANE_GATE_TEST) missing" >> $(LANE_PNR_BUILD)/failed; \
+	fi
+	@# the reset check must fail on a copy whose asynchronous resets are cut
+	sed "s/\.RESETN([^)]*)/.RESETN(1'b1)/" $(LANE_PNR_BUILD)/synth/thb_lane_syn_top.v > $(LANE_PNR_BUILD)/gate/unreset.v
+	for netlist in $(LANE_PNR_BUILD)/synth/thb_lane_syn_top.v $(LANE_PNR_RESULTS)/6_final.v $(LANE_PNR_BUILD)/gate/unreset.v; do \
+	  log=$(LANE_PNR_BUILD)/gate/reset.$$(basename $$netlist .v).log; \
+	  $(SIM_RUN) $(SIM_GATE_OPTS) rtl/thb_lane_pkg.sv $(LANE_GATE_MODELS) $$netlist syn/lane/thb_lane_reset_tb.sv \
+	    $(SIM_TOP_OPT) thb_lane_reset_tb > $$log 2>&1; \
+	  echo "$$netlist: $$(grep -h -o "RESET CHECK [A-Z]*" $$log || echo no verdict)"; \
+	done
+	@grep -q "RESET CHECK PASSED" $(LANE_PNR_BUILD)/gate/reset.thb_lane_syn_top.log || echo "reset check, synthesized" >> $(LANE_PNR_BUILD)/failed
+	@grep -q "RESET CHECK PASSED" $(LANE_PNR_BUILD)/gate/reset.6_final.log || echo "reset check, routed" >> $(LANE_PNR_BUILD)/failed
+	@grep -q "RESET CHECK FAILED" $(LANE_PNR_BUILD)/gate/reset.unreset.log || echo "reset check missed cut resets" >> $(LANE_PNR_BUILD)/failed
+	@if [ -s $(LANE_PNR_BUILD)/failed ]; then echo "lane-pnr failed:"; sed 's/^/  /' $(LANE_PNR_BUILD)/failed; exit 1; fi
+	@echo "lane-pnr: every step passed"
+
 clean:
 	rm -rf $(BUILD)
