@@ -15,6 +15,9 @@ rtl/thb_lane_repair.sv
 rtl/thb_lane_train.sv
 rtl/thb_lane_results.sv
 rtl/thb_lane_top.sv
+dv/sva/thb_lane_port_monitor.sv
+dv/sva/thb_lane_arm_monitor.sv
+dv/sva/thb_lane_bind.sv
 dv/lane/thb_lane_env_pkg.sv
 dv/lane/thb_lane_ref_pkg.sv
 dv/lane/thb_lane_wrapper_model.sv
