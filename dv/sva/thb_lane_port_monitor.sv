@@ -1,6 +1,8 @@
 module thb_lane_port_monitor
   import thb_lane_pkg::*;
-(
+#(
+    parameter int unsigned COUNT_WIDTH = WAIT_WIDTH + 1
+) (
     input logic               clk,
     input logic               rst_n,
     input thb_lane_rcfg_t     rcfg,
@@ -8,8 +10,6 @@ module thb_lane_port_monitor
     input thb_lane_scan_rsp_t scan_rsp,
     input thb_lane_wsp_t      wsp
 );
-
-  localparam int unsigned COUNT_WIDTH = WAIT_WIDTH + 1;
 
   // port edges
   logic                                  wrck_prev;
@@ -37,8 +37,8 @@ module thb_lane_port_monitor
   logic                [            1:0] updates;
   logic                [            2:0] resets;
   logic                [ HALF_WIDTH+1:0] since_toggle;
-  logic                                  reset_open;
-  logic                                  reset_done;
+  logic                                  reset_asked;
+  logic                                  done_before_fall;
 
   assign controls = {wsp.select_wir, wsp.capture_wr, wsp.shift_wr, wsp.update_wr, wsp.wsi};
   assign fell = wrck_prev && !wsp.wrck;
@@ -63,7 +63,7 @@ module thb_lane_port_monitor
   // op tracking
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_kind <= SCAN_WIR;
+      op_kind <= SCAN_WAIT;
       op_shifts <= '0;
       op_capture <= 1'b0;
       op_update <= 1'b0;
@@ -112,21 +112,22 @@ module thb_lane_port_monitor
     end
   end
 
-  // A RESET op holds wrstn low until the fall after its done, when the next op may already be
-  // accepted.
+  // A RESET op is asked for until its done, and every op ends its last cycle at the first falling
+  // edge after its done.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reset_open <= 1'b0;
-      reset_done <= 1'b0;
-    end else if (accepted && scan_req.kind == SCAN_RESET) begin
-      reset_open <= 1'b1;
-      reset_done <= 1'b0;
-    end else if (reset_open) begin
-      if (scan_rsp.done) begin
-        reset_done <= 1'b1;
+      reset_asked <= 1'b0;
+      done_before_fall <= 1'b0;
+    end else begin
+      if (accepted && scan_req.kind == SCAN_RESET) begin
+        reset_asked <= 1'b1;
+      end else if (scan_rsp.done) begin
+        reset_asked <= 1'b0;
       end
-      if (reset_done && fell) begin
-        reset_open <= 1'b0;
+      if (scan_rsp.done) begin
+        done_before_fall <= 1'b1;
+      end else if (fell) begin
+        done_before_fall <= 1'b0;
       end
     end
   end
@@ -173,7 +174,8 @@ module thb_lane_port_monitor
   assign controls_off_edge = controls != controls_prev && !fell;
   assign wrstn_off_edge = wsp.wrstn != wrstn_prev && !fell
       && !(wsp.wrstn && !wrstn_was_high && !wsp.wrck);
-  assign wrstn_outside_reset = !wsp.wrstn && wrstn_was_high && !reset_open;
+  assign wrstn_outside_reset = wrstn_prev && !wsp.wrstn && !(fell && reset_asked)
+      || fell && done_before_fall && !wsp.wrstn;
   assign wrck_paused = in_op && since_toggle >= (HALF_WIDTH + 2)'(rcfg.wrck_half);
   assign wrck_half_wrong = in_op && toggled && since_toggle != (HALF_WIDTH + 2)'(rcfg.wrck_half) - 1;
   assign shift_count_wrong = scan_rsp.done && (shifts != op_shifts
