@@ -351,3 +351,112 @@ under Responses in the interface specification. In simulation ``a_nothing_lost``
 with a fixed limit, and the ROB assertions ``send_oldest_ready`` and
 ``bypass_oldest_ready`` check the oldest-first order on which the read limit
 rests.
+
+Lane sequencer
+--------------
+
+The lane repair and training sequencer has two jobs in ``formal/lane/``, both
+at the smallest build (one channel, the test lane map, a 192-bit scan buffer,
+4-bit taps). Each harness wraps its unit in a probe that brings out the state
+that its invariants read. The units carry concurrent assertions that the formal
+front end does not read, so the harness and the monitor are read first with a
+box of the probe's ports, and the probe and its unit are then read in the
+box's place without their own assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - property
+     - task
+     - checked against
+   * - the 1500 controls and WSI change only in the cycle in which WRCK falls,
+       and WRSTN only there or in its first rise after reset
+     - ``lane_scan_prove``
+     - the port, cycle by cycle, in ``thb_lane_port_monitor``
+   * - WRCK runs without a pause, H cycles a half, from the falling edge that
+       starts an op to the one that ends its gap
+     - ``lane_scan_prove``
+     - the cycles since the last WRCK edge against ``WRCK_HALF``
+   * - WRSTN falls only at the falling edge that starts a RESET op, and is high
+       again at the falling edge after the op's done
+     - ``lane_scan_prove``
+     - the RESET requests accepted by the engine
+   * - an op has exactly its length in WRCK cycles with ShiftWR high, one with
+       CaptureWR if it captures, one with UpdateWR if it updates (every WIR op),
+       and four with WRSTN low if it is a RESET
+     - ``lane_scan_prove``
+     - the request accepted, counted at the rising edges up to the op's done
+   * - a HARD_REPAIR command reaches flow control only when the APB write
+       before its CMD write was the arm key, and ``STATUS.ARMED`` follows that
+       rule
+     - ``lane_arm_prove``
+     - the APB writes seen at the port, in ``thb_lane_arm_monitor``
+
+=====================  ==============================================  ===========  =====
+task                   unit and harness                                mode         depth
+=====================  ==============================================  ===========  =====
+``lane_scan_prove``    ``thb_lane_scan``, free ops of every kind, one  k-induction  12
+                       at a time as flow control makes them, free
+                       WRCK start, registers held
+``lane_arm_prove``     ``thb_lane_regs``, a free APB master within     k-induction  5
+                       the protocol, status, done and result inputs
+                       free in every cycle
+=====================  ==============================================  ===========  =====
+
+The scan harness takes ``WRCK_HALF`` of 4 or 5, WIR lengths of 1 to 4 bits,
+WDR lengths of 1 to 6 bits and WAIT ops of 1 to 3 WRCK cycles. It states the
+engine's op cycle, counter, queued op, divider and done flag against the
+monitor's view as invariants, and with them a window of 2H + 2 = 12 cycles
+closes the induction step. On copies of the engine with the WDR counter loaded
+one too high, or with WRSTN taken low for a WAIT instead of a RESET, the task
+fails in the base case at step 10.
+
+The arm harness ties ``STATUS.ARMED`` to the last APB write by its own
+assertion, so the step needs only the CMD write and the command after it, and
+k = 3 would close it. The depth of 5 lets the base case hold a whole APB write
+after reset. Both tasks have a time limit of 120 s.
+
+Simulation runs the same monitors. ``dv/sva/thb_lane_bind.sv`` binds
+``thb_lane_port_monitor`` into ``thb_lane_scan`` and ``thb_lane_arm_monitor``
+into ``thb_lane_top`` in every lane test, at the build size of the test. The
+arm monitor also checks the rule on scan ops in simulation: no WIR op loads
+the hard-repair opcode outside a HARD_REPAIR command, a HARD_READ step or a
+flow, and no update scan runs under that opcode outside a HARD_REPAIR command
+that was armed. A raw scan may load any opcode, so it is outside the rule, and
+the rule is checked only while the hard-repair opcode differs on the WIR's bits
+from every other opcode register.
+
+=============================  ===================================================================
+assertion                      meaning
+=============================  ===================================================================
+``port_controls_on_fall``      SelectWIR, CaptureWR, ShiftWR, UpdateWR and WSI change only as
+                               WRCK falls
+``port_wrstn_on_fall``         WRSTN changes only as WRCK falls, or rises once after reset
+``port_wrstn_reset_only``      WRSTN falls only to start a RESET op, and rises at its end
+``port_wrck_no_pause``         WRCK has an edge at least every H cycles within an op
+``port_wrck_half``             every half period of WRCK within an op lasts exactly H cycles
+``port_shift_count``           the shift, capture, update and reset cycles of an op match it
+``arm_command``                HARD_REPAIR starts only right after the arm key
+``arm_hard_wir``               the hard-repair opcode is loaded only where the rule allows it
+``arm_program``                an update scan under that opcode only in an armed hard repair
+=============================  ===================================================================
+
+Results
+~~~~~~~
+
+``lane_scan_prove`` passed in 3 s, run alone under a load average of about 40
+on the 8-core machine (``sby`` on the task, as ``make formal`` runs it).
+
+``lane_arm_prove`` fails, and is listed as a known issue. The register file
+arms on any APB write of the key whose address bits 11:2 select ``ARM``, so a
+write of the key to 0x01A, which is answered with ``PSLVERR`` and must have no
+effect, sets ``STATUS.ARMED`` and lets the next ``HARD_REPAIR`` run. The base
+case finds it at step 4. With the master held to aligned addresses, on a copy
+of the harness, the task passes.
+
+The rule on scan ops spans flow control, the repair engine and the scan
+engine. It was not proved: a run of the whole sequencer at formal size did not
+finish elaborating within 120 s, and property-directed reachability on the
+scan engine alone, without the invariants above, did not finish within 400 s.
+Only simulation checks it.

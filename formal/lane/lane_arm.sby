@@ -2,8 +2,9 @@
 # protocol, the status, done and result inputs from the rest of the sequencer free in every cycle.
 #
 # A HARD_REPAIR command reaches flow control only when the APB write before its CMD write was the
-# arm key, proved by k-induction at k = 3 cycles. STATUS.ARMED follows the key by an assertion of
-# its own, so the step needs only the CMD write, its completion and the command that follows.
+# arm key, proved by k-induction at k = 5 cycles. STATUS.ARMED follows the key by an assertion of
+# its own, so the step needs only the CMD write, its completion and the command that follows, and
+# the base case of 5 cycles holds a whole write after reset.
 #
 # The register file's own concurrent assertions are beyond the formal front end, so the harness
 # and the arm monitor are read first with a box of the probe's ports, and the register file is
@@ -13,7 +14,7 @@ prove default
 
 [options]
 mode prove
-depth 3
+depth 5
 timeout 120
 
 [engines]
