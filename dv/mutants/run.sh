@@ -3,6 +3,9 @@
 set -u
 table=$1
 here=dv/mutants
+# the lists of a table share its name's prefix (lane_table.tsv has lane_equivalent.txt and so on)
+lists=$(basename "$table" .tsv)
+lists=${lists%table}
 root=$(pwd)
 started=$(date +%s)
 mkdir -p "$BUILD"
@@ -48,6 +51,10 @@ simulate() {
       files=dv/unit/${name#unit_}/files.f
       top=$(sed -n 's/^\/\/ top: *//p' "$work/$files" | head -n 1)
       ;;
+    lane_*)
+      files=dv/lane/files.f
+      top=$(sed -n 's/^\/\/ top: *//p' "$work/$files" | head -n 1)
+      ;;
     *)
       files=dv/tb.f
       top=tb
@@ -72,8 +79,10 @@ prove() {
   local id=$1 file=$2 line=$3 old=$4 new=$5
   local work=$BUILD/$id.proof
   mutate "$id" "$file" "$line" "$old" "$new" "$work" || return
-  grep -vE '^\s*$|/models/' "$root/rtl/thb.f" | sed "s|^|$work/|" > "$work/mutant.f"
-  grep -vE '^\s*$|/models/' "$root/rtl/thb.f" | sed "s|^|$root/|" > "$work/original.f"
+  local list=rtl/thb.f
+  case $file in rtl/thb_lane_*) list=rtl/thb_lane.f ;; esac
+  grep -vE '^\s*$|/models/' "$root/$list" | sed "s|^|$work/|" > "$work/mutant.f"
+  grep -vE '^\s*$|/models/' "$root/$list" | sed "s|^|$root/|" > "$work/original.f"
   local verdict status
   verdict=$(timeout 900 $EQUIV "$BUILD/proofs" "$id" "$(basename "$file" .sv)" "$work/mutant.f" "$work/original.f")
   status=$?
@@ -93,7 +102,7 @@ job() {
   esac
 }
 export -f mutate simulate prove job
-export root here BUILD SIM SEED_OPT TOP_OPT FAIL_PATTERN EQUIV
+export root here lists BUILD SIM SEED_OPT TOP_OPT FAIL_PATTERN EQUIV
 
 rows() {
   grep -vE '^\s*(#|$)' "$1" | awk '{ print $1 }'
@@ -102,20 +111,21 @@ rows() {
 # every listed id must be a row of the table
 rows "$table" | sort > "$BUILD/ids.txt"
 for list in equivalent waived survivors; do
+  list=$lists$list
   [ -f "$here/$list.txt" ] || continue
   for id in $(rows "$here/$list.txt"); do
     grep -qx "$id" "$BUILD/ids.txt" || fail "$here/$list.txt names $id, which is not a row of the table"
   done
   awk 'NF < 2 && !/^#/ && NF { exit 1 }' "$here/$list.txt" || fail "$here/$list.txt has a line without a reason"
 done
-if [ -f "$here/waived.txt" ] && [ "$(rows "$here/waived.txt" | wc -l)" -gt 2 ]; then
+if [ -f "$here/${lists}waived.txt" ] && [ "$(rows "$here/${lists}waived.txt" | wc -l)" -gt 2 ]; then
   fail "more than two rows waived"
 fi
 
 # simulations and proofs in one pool
 grep -vE '^\s*(#|$)' "$table" | while IFS=$'\t' read -r id file line kind old new test; do
   printf '%s\0' simulate "$id" "$file" "$line" "$old" "$new" "$test"
-  if [ -f "$here/equivalent.txt" ] && grep -q "^$id " "$here/equivalent.txt"; then
+  if [ -f "$here/${lists}equivalent.txt" ] && grep -q "^$id " "$here/${lists}equivalent.txt"; then
     printf '%s\0' prove "$id" "$file" "$line" "$old" "$new" "-"
   fi
 done | xargs -0 -n 7 -P "$JOBS" bash -c 'job "$@"' _ > "$BUILD/results.txt" 2> "$BUILD/notes.txt"
@@ -135,7 +145,7 @@ known=0
 for id in $(cat "$BUILD/ids.txt"); do
   sim=$(verdict_of "$id" '^(KILLED|SURVIVED|TIMEOUT|NOBUILD|GONE|AMBIGUOUS)$' | head -n 1)
   proof=$(verdict_of "$id" '^(PROVED|UNPROVED)$' | head -n 1)
-  listed_equivalent=$([ -f "$here/equivalent.txt" ] && grep -q "^$id " "$here/equivalent.txt" && echo 1)
+  listed_equivalent=$([ -f "$here/${lists}equivalent.txt" ] && grep -q "^$id " "$here/${lists}equivalent.txt" && echo 1)
   case $sim in
     KILLED)
       killed=$((killed + 1))
@@ -144,11 +154,11 @@ for id in $(cat "$BUILD/ids.txt"); do
     SURVIVED | TIMEOUT)
       if [ "$proof" = PROVED ]; then
         proved=$((proved + 1))
-      elif [ -f "$here/waived.txt" ] && grep -q "^$id " "$here/waived.txt"; then
-        echo "waived $id: $(grep "^$id " "$here/waived.txt" | cut -d' ' -f2-)"
+      elif [ -f "$here/${lists}waived.txt" ] && grep -q "^$id " "$here/${lists}waived.txt"; then
+        echo "waived $id: $(grep "^$id " "$here/${lists}waived.txt" | cut -d' ' -f2-)"
         waived=$((waived + 1))
-      elif [ -f "$here/survivors.txt" ] && grep -q "^$id " "$here/survivors.txt"; then
-        echo "known survivor $id: $(grep "^$id " "$here/survivors.txt" | cut -d' ' -f2-)"
+      elif [ -f "$here/${lists}survivors.txt" ] && grep -q "^$id " "$here/${lists}survivors.txt"; then
+        echo "known survivor $id: $(grep "^$id " "$here/${lists}survivors.txt" | cut -d' ' -f2-)"
         known=$((known + 1))
       else
         echo "FAIL $id survives"
