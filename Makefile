@@ -84,15 +84,28 @@ test:
 model:
 	bash model/run.sh $(BUILD)/model
 
-.PHONY: coverage
+.PHONY: coverage lane-coverage
+# the controller's and the lane sequencer's, each run whatever the other gives
 coverage:
-	JOBS=$(JOBS) bash dv/coverage/run.sh $(BUILD)/coverage
+	@status=0; JOBS=$(JOBS) bash dv/coverage/run.sh $(BUILD)/coverage || status=1; \
+	  $(MAKE) --no-print-directory lane-coverage || status=1; exit $$status
 
-.PHONY: mutants
+# lane sequencer line and branch coverage over its own tests
+lane-coverage:
+	JOBS=$(JOBS) bash dv/coverage/lane_run.sh $(BUILD)/coverage-lane
+
+.PHONY: mutants lane-mutants
 mutants:
 	@mkdir -p $(BUILD)/mutants
+	@status=0; SIM="$(SIM_RUN)" SEED_OPT="$(SIM_SEED_OPT)" TOP_OPT="$(SIM_TOP_OPT)" FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
+	  EQUIV="$(EQUIV_RTL)" BUILD=$(BUILD)/mutants JOBS=$(JOBS) bash dv/mutants/run.sh dv/mutants/table.tsv || status=1; \
+	  $(MAKE) --no-print-directory lane-mutants || status=1; exit $$status
+
+# lane sequencer mutants, in a table and lists of their own
+lane-mutants:
+	@mkdir -p $(BUILD)/lane-mutants
 	SIM="$(SIM_RUN)" SEED_OPT="$(SIM_SEED_OPT)" TOP_OPT="$(SIM_TOP_OPT)" FAIL_PATTERN='$(SIM_FAIL_PATTERN)' \
-	  EQUIV="$(EQUIV_RTL)" BUILD=$(BUILD)/mutants JOBS=$(JOBS) bash dv/mutants/run.sh dv/mutants/table.tsv
+	  EQUIV="$(EQUIV_RTL)" BUILD=$(BUILD)/lane-mutants JOBS=$(JOBS) bash dv/mutants/run.sh dv/mutants/lane_table.tsv
 
 .PHONY: formal
 formal:
