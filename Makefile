@@ -32,7 +32,7 @@ LANE_LINT_BUILDS := \
   tap8:-GTAP_WIDTH=8 \
   testmap:-GLANE_MAP=1
 
-.PHONY: all ci lint lint-verilator lint-slang lane-lint elab test model clean
+.PHONY: all ci lint lint-verilator lint-slang lane-lint elab test lane-test lane-test-channels model clean
 
 all: ci
 
@@ -76,10 +76,22 @@ elab:
 	@grep -E "^(ERROR|WARNING)" $(BUILD)/elab/lint.log || true
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
-test:
+test: lane-test
 	@mkdir -p $(BUILD)/test
 	SIM="$(SIM_RUN)" SEED_OPT="$(SIM_SEED_OPT)" TOP_OPT="$(SIM_TOP_OPT)" BUILD=$(BUILD)/test JOBS=$(JOBS) \
 	  RANDOM_STATE_OPT="$(call SIM_RANDOM_STATE,{seed})" bash dv/run_tests.sh dv/tests.txt
+
+# lane sequencer tests; the channel counts 3 to 7 run outside CI
+LANE_RUN = SIM="$(SIM_RUN)" SEED_OPT="$(SIM_SEED_OPT)" TOP_OPT="$(SIM_TOP_OPT)" JOBS=$(JOBS) \
+  RANDOM_STATE_OPT="$(call SIM_RANDOM_STATE,{seed})" LANE_STATE_MODULE=thb_lane_top
+
+lane-test:
+	@mkdir -p $(BUILD)/lane-test
+	$(LANE_RUN) BUILD=$(BUILD)/lane-test bash dv/run_tests.sh dv/lane/tests.txt
+
+lane-test-channels:
+	@mkdir -p $(BUILD)/lane-test-channels
+	$(LANE_RUN) BUILD=$(BUILD)/lane-test-channels bash dv/run_tests.sh dv/lane/tests_channels.txt
 
 model:
 	bash model/run.sh $(BUILD)/model

@@ -38,6 +38,11 @@ run_one() {
     lane_*)
       files=dv/lane/files.f
       top=$(sed -n 's/^\/\/ top: *//p' "$files" | head -n 1)
+      # this lane test starts the sequencer from a random register state
+      if [ "$name" = lane_random_state ]; then
+        state=${RANDOM_STATE_OPT//\{seed\}/$seed}
+        state=${state//thb_top/${LANE_STATE_MODULE:-thb_lane_top}}
+      fi
       ;;
     *)
       files=dv/tb.f

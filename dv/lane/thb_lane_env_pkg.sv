@@ -160,7 +160,7 @@ package thb_lane_env_pkg;
 
   // value seen at the far end of a pin
   function automatic logic receive(int channel, int pin, lanes_t driven);
-    int partner;
+    int   partner;
     logic value;
     partner = short_partner[channel][pin];
     value   = driven[pin];

@@ -4,51 +4,52 @@ module thb_lane_phy_model
 #(
     parameter int CHANNEL = 0
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  thb_lane_phy_req_t req,
-    output thb_lane_phy_rsp_t rsp,
-    input  phy_setup_t        setup,
-    input  logic        [7:0] reset_tap,
-    input  codes_t            device_codes,
-    input  logic              read_ready,
-    input  lanes_t            from_driven,
-    output lanes_t            to_driven,
-    output logic              write_strobe,
-    output lanes_t            write_pass
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  thb_lane_phy_req_t       req,
+    output thb_lane_phy_rsp_t       rsp,
+    input  phy_setup_t              setup,
+    input  logic              [7:0] reset_tap,
+    input  codes_t                  device_codes,
+    input  logic                    read_ready,
+    input  lanes_t                  from_driven,
+    output lanes_t                  to_driven,
+    output logic                    write_strobe,
+    output lanes_t                  write_pass
 );
 
-  lanes_t drive_latched;
-  codes_t codes;
+  lanes_t     drive_latched;
+  codes_t     codes;
 
-  int     drive_age;
-  int     sample_age;
-  int     check_age;
-  int     check_limit;
-  bit     drive_done;
-  bit     sample_done;
-  bit     check_done;
-  int     drive_count;
-  int     sample_count;
-  int     check_count;
-  bit     stalled;
-  int     stray_ack;
+  int         drive_age;
+  int         sample_age;
+  int         check_age;
+  int         check_limit;
+  bit         drive_done;
+  bit         sample_done;
+  bit         check_done;
+  int         drive_count;
+  int         sample_count;
+  int         check_count;
+  bit         stalled;
+  int         stray_ack;
 
   // refresh
-  int     refresh_timer;
-  bit     refresh_due;
+  int         refresh_timer;
+  bit         refresh_due;
 
   // measured
-  int     longest_check;
-  int     longest_drive;
-  int     longest_sample;
-  int     checks_seen;
-  int     refreshes_let_in;
-  int     delay_writes;
-  int     broadcasts;
-  int     remap_changes;
+  int         longest_check;
+  int         longest_drive;
+  int         longest_sample;
+  int         checks_seen;
+  int         refreshes_let_in;
+  int         delay_writes;
+  int         broadcasts;
+  int         remap_changes;
 
   phy_setup_t last_setup;
+  codes_t     last_codes;
 
   assign codes = req.remap;
 
@@ -87,7 +88,8 @@ module thb_lane_phy_model
     for (int lane = 0; lane < num_lanes(); lane++) begin
       pin = wire_of(device_codes, lane);
       if (pin < 0) continue;
-      pass[lane] = lane_on_wire(codes, pin) == lane && in_eye(CHANNEL, WRITE, pin, phy_tap[CHANNEL][WRITE][lane]);
+      pass[lane] = lane_on_wire(codes, pin) == lane &&
+          in_eye(CHANNEL, WRITE, pin, phy_tap[CHANNEL][WRITE][lane]);
     end
     return pass;
   endfunction
@@ -143,7 +145,8 @@ module thb_lane_phy_model
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int direction = 0; direction < 2; direction++) begin
-        for (int lane = 0; lane < MAX_LANES; lane++) phy_tap[CHANNEL][direction][lane] = int'(reset_tap);
+        for (int lane = 0; lane < MAX_LANES; lane++)
+        phy_tap[CHANNEL][direction][lane] = int'(reset_tap);
       end
       drive_latched = '0;
       drive_age = 0;
@@ -248,7 +251,8 @@ module thb_lane_phy_model
         end else begin
           int lane;
           lane = lane_of_phy(int'(req.delay_lane));
-          if (lane < 0) fail($sformatf("phy %0d: delay write to lane %0d", CHANNEL, req.delay_lane));
+          if (lane < 0)
+            fail($sformatf("phy %0d: delay write to lane %0d", CHANNEL, req.delay_lane));
           else phy_tap[CHANNEL][direction][lane] = int'(req.delay_tap);
         end
       end
@@ -256,7 +260,8 @@ module thb_lane_phy_model
         fail($sformatf("phy %0d: check outside training", CHANNEL));
 
       // faults that show once the channel is remapped
-      if (codes != '0) activate_pending(CHANNEL);
+      if (codes != '0 && codes != last_codes) activate_pending(CHANNEL);
+      last_codes = codes;
     end
   end
 

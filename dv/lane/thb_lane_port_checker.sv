@@ -4,16 +4,16 @@ module thb_lane_port_checker
 #(
     parameter int unsigned NUM_CHANNELS = 8
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input thb_lane_wsp_t                         wsp,
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input thb_lane_wsp_t                        wsp,
     input thb_lane_phy_req_t [NUM_CHANNELS-1:0] phy_req,
     input thb_lane_phy_rsp_t [NUM_CHANNELS-1:0] phy_rsp,
-    input sheet_t                                sheet,
-    input int                                    half,
-    input int                                    ack_wdog,
-    input int                                    check_wdog,
-    input logic                                  reset_command
+    input sheet_t                               sheet,
+    input int                                   half,
+    input int                                   ack_wdog,
+    input int                                   check_wdog,
+    input logic                                 reset_command
 );
 
   typedef enum int {
@@ -40,7 +40,11 @@ module thb_lane_port_checker
 
   // outputs change only where WRCK falls
   property change_at_fall(logic [4:0] value);
-    @(posedge clk) disable iff (!rst_n) $changed(value) |-> $fell(wsp.wrck);
+    @(posedge clk) disable iff (!rst_n) $changed(
+        value
+    ) |-> $fell(
+        wsp.wrck
+    );
   endproperty
 
   a_controls_at_fall :
@@ -48,8 +52,13 @@ module thb_lane_port_checker
   else fail("1500: a control or WSI changed away from a falling WRCK");
 
   a_wrstn_at_fall :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(wsp.wrstn) |-> $fell(wsp.wrck) || (wsp.wrstn && !$past(rst_n, 2)))
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      wsp.wrstn
+  ) |-> $fell(
+      wsp.wrck
+  ) || (wsp.wrstn && !$past(
+      rst_n, 2
+  )))
   else fail("1500: WRSTN changed away from a falling WRCK");
 
   // WRSTN falls only for the reset command
@@ -104,8 +113,8 @@ module thb_lane_port_checker
       OP_WIR: begin
         wir_ops++;
         if (op_shifts != int'(sheet.wir_length))
-          fail($sformatf("1500: WIR op shifted %0d bits, WIR_CFG.LEN is %0d", op_shifts,
-                         sheet.wir_length));
+          fail($sformatf(
+               "1500: WIR op shifted %0d bits, WIR_CFG.LEN is %0d", op_shifts, sheet.wir_length));
         if (!op_updated) fail("1500: WIR op without update");
         wir_in_force = wir_value;
         expect_quick = strip(wir_value) != strip(sheet.opc_bypass);
@@ -125,7 +134,7 @@ module thb_lane_port_checker
       end
       default: ;
     endcase
-    op = OP_NONE;
+    op   = OP_NONE;
     idle = 0;
   endfunction
 
@@ -167,8 +176,7 @@ module thb_lane_port_checker
           fail($sformatf("1500: WRCK paused %0d cycles inside an op", phase + 1));
         phase = 0;
       end else phase++;
-      if (!wsp.wrck && op != OP_NONE && phase > half)
-        fail("1500: WRCK stopped inside an op");
+      if (!wsp.wrck && op != OP_NONE && phase > half) fail("1500: WRCK stopped inside an op");
 
       if (wrck_rose) begin
         case (op)
@@ -251,9 +259,11 @@ module thb_lane_port_checker
 
     a_drive_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req.drive_req && !rsp.drive_ack |=> req.drive_req && $stable(req.drive_data) ||
-        drive_age == ack_wdog + 1)
-    else fail($sformatf("phy %0d: drive request dropped or changed before its acknowledge", channel));
+        req.drive_req && !rsp.drive_ack |=> req.drive_req && $stable(
+        req.drive_data
+    ) || drive_age == ack_wdog + 1)
+    else
+      fail($sformatf("phy %0d: drive request dropped or changed before its acknowledge", channel));
 
     a_drive_fall :
     assert property (@(posedge clk) disable iff (!rst_n) req.drive_req && rsp.drive_ack |=> !req.drive_req)
@@ -268,14 +278,21 @@ module thb_lane_port_checker
     else fail($sformatf("phy %0d: check request held after its acknowledge", channel));
 
     a_check_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        req.check_req && $past(req.check_req) |-> $stable(req.check_count) && $stable(req.check_write))
+    assert property (@(posedge clk) disable iff (!rst_n) req.check_req && $past(
+        req.check_req
+    ) |-> $stable(
+        req.check_count
+    ) && $stable(
+        req.check_write
+    ))
     else fail($sformatf("phy %0d: check settings changed under a request", channel));
 
     a_remap_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $changed(req.remap) |-> !(req.drive_req || req.sample_req || req.check_req) &&
-        !$past(req.drive_req || req.sample_req || req.check_req))
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        req.remap
+    ) |-> !(req.drive_req || req.sample_req || req.check_req) && !$past(
+        req.drive_req || req.sample_req || req.check_req
+    ))
     else fail($sformatf("phy %0d: remap changed under a request", channel));
 
     a_drive_en :

@@ -49,23 +49,23 @@ package thb_lane_ref_pkg;
   } op_t;
 
   class lane_reference;
-    settings_t     settings;
-    response_t     response;
-    int            num_channels;
-    codes_t        device_hard   [MAX_CHANNELS];
-    codes_t        hard_codes          [MAX_CHANNELS];
-    codes_t        soft_codes          [MAX_CHANNELS];
-    lane_result_t  lanes         [MAX_CHANNELS][MAX_LANES];
-    group_result_t groups        [MAX_CHANNELS][MAX_GROUPS];
-    bit            [9:2] causes  [MAX_CHANNELS];
-    bit            [9:2] dont_care[MAX_CHANNELS];
-    int            reset_tap     [MAX_CHANNELS];
+    settings_t           settings;
+    response_t           response;
+    int                  num_channels;
+    codes_t              device_hard  [MAX_CHANNELS];
+    codes_t              hard_codes   [MAX_CHANNELS];
+    codes_t              soft_codes   [MAX_CHANNELS];
+    lane_result_t        lanes        [MAX_CHANNELS] [ MAX_LANES];
+    group_result_t       groups       [MAX_CHANNELS] [MAX_GROUPS];
+    bit            [9:2] causes       [MAX_CHANNELS];
+    bit            [9:2] dont_care    [MAX_CHANNELS];
+    int                  reset_tap    [MAX_CHANNELS];
 
     function new(int channels);
       num_channels = channels;
       for (int channel = 0; channel < MAX_CHANNELS; channel++) begin
         device_hard[channel] = '0;
-        reset_tap[channel] = 0;
+        reset_tap[channel]   = 0;
       end
       reset();
     endfunction
@@ -117,6 +117,7 @@ package thb_lane_ref_pkg;
       for (int group = 0; group < num_groups(); group++) begin
         groups[channel][group].hard_codes = int'(hard_codes[channel][group]);
         groups[channel][group].soft_codes = 0;
+        if (hard_codes[channel][group] != 0) groups[channel][group].no_spare = 1;
       end
     endfunction
 
@@ -183,7 +184,7 @@ package thb_lane_ref_pkg;
 
     function bit repairable(int channel);
       for (int group = 0; group < num_groups(); group++) begin
-        if (groups[channel][group].candidate != 0 && in_force(channel)[group] == 0) return 1;
+        if (groups[channel][group].candidate != 0 && in_force(channel) [group] == 0) return 1;
       end
       return 0;
     endfunction
@@ -229,9 +230,9 @@ package thb_lane_ref_pkg;
         for (int step = 0; step < taps(); step++) begin
           int tap;
           bit pass;
-          tap  = step * settings.tap_step;
-          pass = pin >= 0 && !bad(channel, pin, codes) &&
-              tap >= eye_low[channel][direction][pin] && tap <= eye_high[channel][direction][pin];
+          tap = step * settings.tap_step;
+          pass = pin >= 0 && !bad(channel, pin, codes) && tap >= eye_low[channel][direction][pin] &&
+              tap <= eye_high[channel][direction][pin];
           if (pass) begin
             if (!run_open) begin
               run_open  = 1;
@@ -243,7 +244,7 @@ package thb_lane_ref_pkg;
             end
           end else run_open = 0;
         end
-        result.eye_start[direction] = best_start;
+        result.eye_start[direction]  = best_start;
         result.eye_length[direction] = best_length;
         result.train_fail[direction] = best_length == 0 || best_length < settings.min_eye;
         if (result.train_fail[direction]) causes[channel][5] = 1;
@@ -252,7 +253,7 @@ package thb_lane_ref_pkg;
       end
     endfunction
 
-    function void flow(int channel);
+    function void flow (int channel);
       hard_read(channel);
       ict(channel, '0);
       if (repairable(channel)) soft_repair(channel);
@@ -284,6 +285,7 @@ package thb_lane_ref_pkg;
           device_hard[channel][group] = soft_codes[channel][group];
           hard_codes[channel][group] = soft_codes[channel][group];
           groups[channel][group].hard_codes = int'(soft_codes[channel][group]);
+          groups[channel][group].no_spare = 1;
         end
       end
       return 1;
@@ -338,10 +340,10 @@ package thb_lane_ref_pkg;
       patterns = 2 * pattern_bits(num_lanes());
       add(ops, wir_op(), first_x);
       for (int p = 0; p < patterns; p++)
-        add(ops, settings.len_bnd + 1, response.drive + ((p == 0) ? 2 : 4));
+      add(ops, settings.len_bnd + 1, response.drive + ((p == 0) ? 2 : 4));
       add(ops, wir_op(), 2);
       for (int p = 0; p < patterns; p++)
-        add(ops, settings.len_bnd + 1, (p == 0) ? 2 : response.sample + 4);
+      add(ops, settings.len_bnd + 1, (p == 0) ? 2 : response.sample + 4);
       add(ops, wir_op(), response.sample + num_lanes() + 5);
     endfunction
 

@@ -72,7 +72,7 @@ module thb_lane_tb;
   localparam int E_CHECK_WDOG = 9;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   thb_lane_apb_req_t apb_req;
   thb_lane_apb_rsp_t apb_rsp;
   thb_lane_wsp_t wsp;
@@ -204,15 +204,16 @@ module thb_lane_tb;
     logic [31:0] unused;
     bit error;
     apb(1, address, value, unused, error);
-    check(error == expect_error, $sformatf("apb: write 0x%08h to 0x%03h answered pslverr %0b",
-                                           value, address, error));
+    check(error == expect_error, $sformatf(
+          "apb: write 0x%08h to 0x%03h answered pslverr %0b", value, address, error));
   endtask
 
-  task automatic read_reg(logic [11:0] address, output logic [31:0] value, input bit expect_error = 0);
+  task automatic read_reg(logic [11:0] address, output logic [31:0] value,
+                          input bit expect_error = 0);
     bit error;
     apb(0, address, '0, value, error);
-    check(error == expect_error, $sformatf("apb: read of 0x%03h answered pslverr %0b", address,
-                                           error));
+    check(error == expect_error, $sformatf(
+          "apb: read of 0x%03h answered pslverr %0b", address, error));
   endtask
 
   // set-up
@@ -264,8 +265,8 @@ module thb_lane_tb;
 
   task automatic program_registers();
     write_reg(WRCK_HALF, 32'(ref_model.settings.half));
-    write_reg(WIR_CFG, {13'b0, sheet.channel_width, 3'b0, sheet.channel_pos, 2'b0,
-                        sheet.wir_length});
+    write_reg(WIR_CFG, {13'b0, sheet.channel_width, 3'b0, sheet.channel_pos, 2'b0, sheet.wir_length
+              });
     write_reg(OPC_BYPASS, sheet.opc_bypass);
     write_reg(OPC_BND_CAPTURE, sheet.opc_bnd_capture);
     write_reg(OPC_BND_DRIVE, sheet.opc_bnd_drive);
@@ -297,7 +298,7 @@ module thb_lane_tb;
           int width;
           low = taps / 8 + int'($urandom_range(0, taps / 4));
           width = taps / 4 + int'($urandom_range(0, taps / 4));
-          eye_low[channel][direction][pin]  = low;
+          eye_low[channel][direction][pin] = low;
           eye_high[channel][direction][pin] = (low + width >= taps) ? taps - 1 : low + width;
         end
       end
@@ -365,13 +366,14 @@ module thb_lane_tb;
   task automatic run(input logic [31:0] value, output int wrck_cycles, output logic [31:0] status);
     logic [31:0] int_status;
     longint unsigned rises_before;
-    write_reg(INT_STATUS, 32'h3FF);
-    rises_before = wrck_rises;
+    // a write between the arm key and the command would disarm it
+    if (value[3:0] != 4'd5) write_reg(INT_STATUS, 32'h3FF);
+    rises_before  = wrck_rises;
     reset_command = value[3:0] == 4'd4;
     write_reg(CMD, value);
     wait_idle(status);
     reset_command = 0;
-    wrck_cycles = int'(wrck_rises - rises_before);
+    wrck_cycles   = int'(wrck_rises - rises_before);
     read_reg(INT_STATUS, int_status);
     check(int_status[0], $sformatf("command 0x%0h ended without INT_STATUS.DONE", value));
   endtask
@@ -380,8 +382,8 @@ module thb_lane_tb;
                            output logic [31:0] status);
     int cycles;
     run(value, cycles, status);
-    check(cycles * 100 <= expected * 105 && cycles * 100 >= expected * 95,
-          $sformatf("%s took %0d WRCK cycles, reference %0d", what, cycles, expected));
+    check(cycles * 100 <= expected * 105 && cycles * 100 >= expected * 95, $sformatf(
+          "%s took %0d WRCK cycles, reference %0d", what, cycles, expected));
     $display("TIMING %s: %0d WRCK cycles, reference %0d", what, cycles, expected);
   endtask
 
@@ -395,29 +397,48 @@ module thb_lane_tb;
     logic [31:0] value;
     codes_t codes;
     codes = ref_model.in_force(channel);
-    check(phy_req[channel].remap == codes, $sformatf("channel %0d: remap %h, reference %h", channel,
-                                                     phy_req[channel].remap, codes));
-    check(device_codes[channel] == codes, $sformatf("channel %0d: device codes %h, reference %h",
-                                                    channel, device_codes[channel], codes));
+    check(phy_req[channel].remap == codes, $sformatf(
+          "channel %0d: remap %h, reference %h", channel, phy_req[channel].remap, codes));
+    check(device_codes[channel] == codes, $sformatf(
+          "channel %0d: device codes %h, reference %h", channel, device_codes[channel], codes));
     read_reg(ERR_CAUSE0 + 12'(4 * channel), value);
-    check((value[9:2] & ~ref_model.dont_care[channel]) ==
+    check(
+        (value[9:2] & ~ref_model.dont_care[channel]) ==
               (ref_model.causes[channel] & ~ref_model.dont_care[channel]),
-          $sformatf("channel %0d: ERR_CAUSE 0x%03h, reference 0x%03h", channel, value,
-                    {ref_model.causes[channel], 2'b0}));
+        $sformatf(
+        "channel %0d: ERR_CAUSE 0x%03h, reference 0x%03h",
+        channel,
+        value,
+        {
+          ref_model.causes[channel], 2'b0
+        }
+        ));
     for (int group = 0; group < num_groups(); group++) begin
       group_result_t expect_group;
       expect_group = ref_model.groups[channel][group];
       write_reg(GROUP_SEL, 32'(channel) | (32'(group) << 8));
       read_reg(GROUP_RESULT, value);
-      check(int'(value[1:0]) == expect_group.outcome && value[7:4] == codes[group] &&
+      check(
+          int'(value[1:0]) == expect_group.outcome && value[7:4] == codes[group] &&
                 int'(value[11:8]) == expect_group.hard_codes && int'(value[15:12]) == expect_group.soft_codes &&
                 int'(value[17:16]) == expect_group.fail_count &&
                 value[20] == expect_group.no_spare && int'(value[27:24]) == expect_group.candidate,
-            $sformatf({"channel %0d group %0d: GROUP_RESULT 0x%08h, reference outcome %0d ",
-                       "code %0d hard %0d soft %0d fails %0d no_spare %0d candidate %0d"},
-                      channel, group, value, expect_group.outcome, codes[group], expect_group.hard_codes,
-                      expect_group.soft_codes, expect_group.fail_count, expect_group.no_spare,
-                      expect_group.candidate));
+          $sformatf(
+          {
+            "channel %0d group %0d: GROUP_RESULT 0x%08h, reference outcome %0d ",
+            "code %0d hard %0d soft %0d fails %0d no_spare %0d candidate %0d"
+          },
+          channel,
+          group,
+          value,
+          expect_group.outcome,
+          codes[group],
+          expect_group.hard_codes,
+          expect_group.soft_codes,
+          expect_group.fail_count,
+          expect_group.no_spare,
+          expect_group.candidate
+          ));
     end
     if (!lanes_too) return;
     for (int lane = 0; lane < num_lanes(); lane++) begin
@@ -428,9 +449,15 @@ module thb_lane_tb;
       read_reg(LANE_RESULT0, result0);
       read_reg(LANE_RESULT1, result1);
       read_reg(LANE_RESULT2, result2);
-      check(result0[0] == expect_lane.fail_to && result0[1] == expect_lane.fail_from,
-            $sformatf("channel %0d lane %0d: fail to/from %0b%0b, reference %0b%0b", channel, lane,
-                      result0[0], result0[1], expect_lane.fail_to, expect_lane.fail_from));
+      check(result0[0] == expect_lane.fail_to && result0[1] == expect_lane.fail_from, $sformatf(
+            "channel %0d lane %0d: fail to/from %0b%0b, reference %0b%0b",
+            channel,
+            lane,
+            result0[0],
+            result0[1],
+            expect_lane.fail_to,
+            expect_lane.fail_from
+            ));
       for (int direction = 0; direction < 2; direction++) begin
         int tap_seen;
         int tap_phy;
@@ -440,20 +467,45 @@ module thb_lane_tb;
         fail_seen = result0[2+direction];
         eye = (direction == READ) ? result1 : result2;
         tap_phy = phy_tap[channel][direction][lane];
-        check(tap_seen - expect_lane.tap[direction] <= ref_model.settings.tap_step &&
+        check(
+            tap_seen - expect_lane.tap[direction] <= ref_model.settings.tap_step &&
                   expect_lane.tap[direction] - tap_seen <= ref_model.settings.tap_step,
-              $sformatf("channel %0d lane %0d dir %0d: tap %0d, reference %0d", channel, lane,
-                        direction, tap_seen, expect_lane.tap[direction]));
-        check(tap_phy == tap_seen, $sformatf("channel %0d lane %0d dir %0d: PHY tap %0d, result %0d",
-                                             channel, lane, direction, tap_phy, tap_seen));
+            $sformatf(
+            "channel %0d lane %0d dir %0d: tap %0d, reference %0d",
+            channel,
+            lane,
+            direction,
+            tap_seen,
+            expect_lane.tap[direction]
+            ));
+        check(tap_phy == tap_seen, $sformatf(
+              "channel %0d lane %0d dir %0d: PHY tap %0d, result %0d",
+              channel,
+              lane,
+              direction,
+              tap_phy,
+              tap_seen
+              ));
         if (expect_lane.trained[direction]) begin
-          check(fail_seen == expect_lane.train_fail[direction] &&
+          check(
+              fail_seen == expect_lane.train_fail[direction] &&
                     int'(eye[7:0]) == expect_lane.eye_start[direction] &&
                     int'(eye[24:16]) == expect_lane.eye_length[direction],
-                $sformatf({"channel %0d lane %0d dir %0d: train fail %0b eye %0d+%0d, ",
-                           "reference %0b %0d+%0d"}, channel, lane, direction, fail_seen,
-                          eye[7:0], eye[24:16], expect_lane.train_fail[direction],
-                          expect_lane.eye_start[direction], expect_lane.eye_length[direction]));
+              $sformatf(
+              {
+                "channel %0d lane %0d dir %0d: train fail %0b eye %0d+%0d, ",
+                "reference %0b %0d+%0d"
+              },
+              channel,
+              lane,
+              direction,
+              fail_seen,
+              eye[7:0],
+              eye[24:16],
+              expect_lane.train_fail[direction],
+              expect_lane.eye_start[direction],
+              expect_lane.eye_length[direction]
+              ));
         end
       end
     end
@@ -462,11 +514,14 @@ module thb_lane_tb;
   task automatic expect_cause(int channel, int cause, bit value = 1);
     logic [31:0] causes;
     read_reg(ERR_CAUSE0 + 12'(4 * channel), causes);
-    check(causes[cause] == value, $sformatf("channel %0d: cause bit %0d is %0b", channel, cause,
-                                            causes[cause]));
+    check(causes[cause] == value, $sformatf(
+          "channel %0d: cause bit %0d is %0b", channel, cause, causes[cause]));
   endtask
 
   `include "thb_lane_tests.svh"
+
+  // a falling edge at power-up, so that the asynchronous reset acts before the first clock
+  initial #1 rst_n = 1'b0;
 
   initial begin
     bit known;

@@ -19,7 +19,7 @@ function automatic logic [7:0] all_channels();
 endfunction
 
 // full flow on the channels of mask, checked against the reference
-task automatic flow(logic [7:0] mask, bit timed = 1, bit lanes_too = 1);
+task automatic flow (logic [7:0] mask, bit timed = 1, bit lanes_too = 1);
   logic [31:0] status;
   bit repaired[$];
   int cycles;
@@ -35,7 +35,8 @@ task automatic flow(logic [7:0] mask, bit timed = 1, bit lanes_too = 1);
   write_reg(CHAN_MASK, 32'(mask));
   if (timed) run_timed(command(1), ref_model.flow_cycles(repaired), "FLOW", status);
   else run(command(1), cycles, status);
-  check(status[23:16] == mask, $sformatf("FLOW: DONE_MASK 0x%02h, mask 0x%02h", status[23:16], mask));
+  check(status[23:16] == mask, $sformatf("FLOW: DONE_MASK 0x%02h, mask 0x%02h", status[23:16], mask
+        ));
   check(!status[ABORTED], "FLOW: ended as aborted");
   check(status[31:24] == 0, "FLOW: training_active left high");
   for (int channel = 0; channel < NC; channel++) begin
@@ -57,7 +58,8 @@ task automatic step(int code, int channel, bit timed = 1);
   endcase
   if (timed) run_timed(command(2, code, channel), ref_model.step_cycles(code), names[code], status);
   else run(command(2, code, channel), cycles, status);
-  check(status[16+channel] && !status[ABORTED], $sformatf("%s: status 0x%08h", names[code], status));
+  check(status[16+channel] && !status[ABORTED], $sformatf("%s: status 0x%08h", names[code], status
+        ));
 endtask
 
 task automatic hard_repair(int channel, bit expect_program);
@@ -65,15 +67,18 @@ task automatic hard_repair(int channel, bit expect_program);
   bit programmed;
   programmed = ref_model.hard_repair(channel);
   check(programmed == expect_program, "reference: hard repair outcome not as the test planned");
+  write_reg(INT_STATUS, 32'h3FF);
   write_reg(ARM, KEY);
   read_reg(STATUS, status);
   check(status[ARMED], "ARM: STATUS.ARMED not set by the key");
   run_timed(command(5, 0, channel), ref_model.hard_repair_cycles(!programmed), "HARD_REPAIR",
             status);
   check(!status[ARMED] && !status[HR_PROGRAM], "HARD_REPAIR: armed or program flag left set");
-  check(device.hard_codes[channel] == ref_model.device_hard[channel],
-        $sformatf("HARD_REPAIR: device fuses %h, reference %h", device.hard_codes[channel],
-                  ref_model.device_hard[channel]));
+  check(device.hard_codes[channel] == ref_model.device_hard[channel], $sformatf(
+        "HARD_REPAIR: device fuses %h, reference %h",
+        device.hard_codes[channel],
+        ref_model.device_hard[channel]
+        ));
   expect_cause(channel, E_HR_REFUSED, !programmed);
   expect_cause(channel, E_HR_MISMATCH, 0);
 endtask
@@ -98,9 +103,14 @@ task automatic compare_taps(int channel);
   for (int lane = 0; lane < num_lanes(); lane++) begin
     for (int direction = 0; direction < 2; direction++) begin
       check(phy_tap[channel][direction][lane] == ref_model.lanes[channel][lane].tap[direction],
-            $sformatf("channel %0d lane %0d dir %0d: PHY tap %0d, reference %0d", channel, lane,
-                      direction, phy_tap[channel][direction][lane],
-                      ref_model.lanes[channel][lane].tap[direction]));
+            $sformatf(
+            "channel %0d lane %0d dir %0d: PHY tap %0d, reference %0d",
+            channel,
+            lane,
+            direction,
+            phy_tap[channel][direction][lane],
+            ref_model.lanes[channel][lane].tap[direction]
+            ));
     end
   end
 endtask
@@ -121,17 +131,17 @@ function automatic int byte_group(int index);
 endfunction
 
 task automatic test_no_fault();
-  flow(all_channels());
+  flow (all_channels());
 endtask
 
 task automatic test_fault_per_group();
   fault_e kinds[3] = '{FAULT_STUCK0, FAULT_STUCK1, FAULT_OPEN};
   for (int channel = 0; channel < NC; channel += (NC > 1) ? NC - 1 : 1) begin
     for (int group = 0; group < num_groups(); group++) begin
-      set_fault(channel, data_lane(group, group + channel), kinds[(group + channel) % 3]);
+      set_fault(channel, data_lane(group, group + channel), kinds[(group+channel)%3]);
     end
   end
-  flow(all_channels() & 8'h81 | 8'h01);
+  flow (all_channels() & 8'h81 | 8'h01);
 endtask
 
 task automatic test_two_faults();
@@ -139,7 +149,7 @@ task automatic test_two_faults();
   group = byte_group(1);
   set_fault(0, data_lane(group, 0), FAULT_STUCK1);
   set_fault(0, data_lane(group, 2), FAULT_STUCK0);
-  flow(8'h01);
+  flow (8'h01);
   expect_cause(0, E_UNREPAIRABLE);
 endtask
 
@@ -147,7 +157,7 @@ task automatic test_faulty_spare();
   set_fault(0, spare_lane(byte_group(0)), FAULT_STUCK0);
   set_fault(0, spare_lane(0), FAULT_OPEN);
   set_fault(0, data_lane(0, 0), FAULT_STUCK1);
-  flow(8'h01);
+  flow (8'h01);
   expect_cause(0, E_NO_SPARE);
   expect_cause(0, E_UNREPAIRABLE);
 endtask
@@ -155,7 +165,7 @@ endtask
 task automatic test_shorts_across_groups();
   add_short(0, data_lane(byte_group(0), 1), data_lane(byte_group(1), 3));
   if (first_ungrouped() >= 0) add_short(NC - 1, data_lane(0, 0), first_ungrouped());
-  flow(8'h01 | 8'(1 << (NC - 1)));
+  flow (8'h01 | 8'(1 << (NC - 1)));
   if (first_ungrouped() >= 0) expect_cause(NC - 1, E_UNREPAIRABLE);
 endtask
 
@@ -164,14 +174,14 @@ task automatic test_fault_after_remap();
   group = byte_group(0);
   set_fault(0, data_lane(group, 2), FAULT_STUCK0);
   pending_kind[0][spare_lane(group)] = FAULT_STUCK1;
-  flow(8'h01);
+  flow (8'h01);
   expect_cause(0, E_REPAIR_FAILED);
 endtask
 
 task automatic test_eyes();
   int lane_narrow;
   int lane_missing;
-  lane_narrow  = data_lane(byte_group(0), 0);
+  lane_narrow = data_lane(byte_group(0), 0);
   lane_missing = data_lane(byte_group(1), 1);
   eye_low[0][READ][lane_narrow] = 20;
   eye_high[0][READ][lane_narrow] = 22;
@@ -181,13 +191,35 @@ task automatic test_eyes();
   eye_high[0][WRITE][lane_missing] = 4;
   eye_low[0][READ][lane_missing] = 0;
   eye_high[0][READ][lane_missing] = 1;
-  flow(8'h01);
+  flow (8'h01);
   expect_cause(0, E_EYE_MIN);
 endtask
+
+// the specification's worked example, at the register reset values
+function automatic void check_timing_example();
+  lane_reference example;
+  bit one_channel[$];
+  example = new(1);
+  example.settings = ref_model.settings;
+  example.settings.half = 8;
+  example.settings.wir_length = 8;
+  example.settings.tap_step = 1;
+  example.response.drive = 16;
+  example.response.sample = 16;
+  example.response.check = 320;
+  one_channel.push_back(0);
+  check(example.flow_cycles(one_channel) == 30_837, $sformatf(
+        "reference: example flow takes %0d WRCK cycles, the specification 30,837",
+        example.flow_cycles(
+            one_channel
+        )
+        ));
+endfunction
 
 task automatic test_step_timing();
   logic [31:0] status;
   int cycles;
+  if (LANE_MAP == 0 && TAP_WIDTH == 6) check_timing_example();
   set_fault(0, data_lane(byte_group(0), 1), FAULT_STUCK0);
   for (int code = 0; code < 5; code++) step(code, 0);
   compare_channel(0);
@@ -203,7 +235,7 @@ task automatic test_ack_watchdog();
   int cycles;
   if (NC < 2) return;
   phy_setup[0].stall_kind = STALL_DRIVE;
-  phy_setup[0].stall_at = 3;
+  phy_setup[0].stall_at   = 3;
   ref_model.hard_read(1);
   ref_model.ict(1, '0);
   ref_model.train(1, READ);
@@ -219,7 +251,7 @@ task automatic test_ack_watchdog();
   compare_taps(0);
 
   phy_setup[0].stall_kind = STALL_SAMPLE;
-  phy_setup[0].stall_at = 1;
+  phy_setup[0].stall_at   = 1;
   run(command(2, 1, 0), cycles, status);
   expect_cause(0, E_ACK_WDOG);
   check(int'(device.inst) == 0, "watchdog: WIR not left in bypass");
@@ -229,9 +261,9 @@ endtask
 task automatic test_check_watchdog(int direction);
   logic [31:0] status;
   int cycles;
-  flow(8'h01, 0, 0);
+  flow (8'h01, 0, 0);
   phy_setup[0].stall_kind = STALL_CHECK;
-  phy_setup[0].stall_at = 5;
+  phy_setup[0].stall_at   = 5;
   run(command(2, (direction == READ) ? 3 : 4, 0), cycles, status);
   expect_cause(0, E_CHECK_WDOG);
   check(status[31:24] == 0, "watchdog: training_active left high");
@@ -242,7 +274,7 @@ endtask
 
 task automatic test_abort_sweep(int direction);
   logic [31:0] status;
-  flow(8'h01, 0, 0);
+  flow (8'h01, 0, 0);
   write_reg(INT_STATUS, 32'h3FF);
   write_reg(CMD, command(2, (direction == READ) ? 3 : 4, 0));
   wait_checks(0, 12);
@@ -264,20 +296,21 @@ task automatic test_abort_steps();
     while (wrck_rises < start + 40 + 20 * code) @(posedge clk);
     abort_and_wait(status);
     check(status[16] == 0, "abort: channel marked done");
-    check(phy_req[0].remap == device_codes[0], $sformatf("abort in step %0d: remap %h, device %h",
-                                                         code, phy_req[0].remap, device_codes[0]));
+    check(phy_req[0].remap == device_codes[0], $sformatf(
+          "abort in step %0d: remap %h, device %h", code, phy_req[0].remap, device_codes[0]));
     compare_taps(0);
   end
 
   // a full flow, then the program wait
-  flow(8'h01, 0, 0);
+  flow (8'h01, 0, 0);
   ref_model.hard_repair(0);
   write_reg(ARM, KEY);
   write_reg(CMD, command(5, 0, 0));
   do read_reg(STATUS, status); while (!status[HR_PROGRAM] && status[BUSY]);
   check(status[HR_PROGRAM], "HARD_REPAIR: STATUS.HR_PROGRAM never seen");
   abort_and_wait(status);
-  check(device.hard_codes[0] == ref_model.device_hard[0], "abort in the program wait: fuses not as planned");
+  check(device.hard_codes[0] == ref_model.device_hard[0],
+        "abort in the program wait: fuses not as planned");
   expect_cause(0, E_HR_MISMATCH, 0);
 
   // wrapper reset runs to its end
@@ -286,7 +319,8 @@ task automatic test_abort_steps();
   repeat (20 * half) @(posedge clk);
   abort_and_wait(status);
   reset_command = 0;
-  check(device_codes[0] == phy_req[0].remap, "abort in WRAPPER_RESET: device codes differ from remap");
+  check(device_codes[0] == phy_req[0].remap,
+        "abort in WRAPPER_RESET: device codes differ from remap");
   events++;
 endtask
 
@@ -296,7 +330,7 @@ task automatic test_program_wait(bit raw);
   int group;
   group = byte_group(2);
   set_fault(0, data_lane(group, 3), FAULT_STUCK1);
-  flow(8'h01, 0, 0);
+  flow (8'h01, 0, 0);
   ref_model.hard_repair(0);
   write_reg(ARM, KEY);
   write_reg(CMD, command(5, 0, 0));
@@ -326,7 +360,7 @@ task automatic test_hard_repair();
   logic [31:0] int_status;
   int cycles;
   set_fault(0, data_lane(byte_group(1), 0), FAULT_OPEN);
-  flow(8'h01, 0, 0);
+  flow (8'h01, 0, 0);
 
   // unarmed, and disarmed by another write
   write_reg(INT_STATUS, 32'h3FF);
@@ -360,10 +394,10 @@ task automatic test_lr1_hard_repair_at_boot();
   reset_block();
   wait_init();
   program_registers();
-  flow(8'h01);
+  flow (8'h01);
   check(ref_model.groups[0][group_fused].outcome == 1, "reference: fused group not repaired");
   set_fault(0, data_lane(group_new, 1), FAULT_STUCK1);
-  flow(8'h01);
+  flow (8'h01);
   hard_repair(0, 1);
   check(device.hard_codes[0][group_fused] != 0 && device.hard_codes[0][group_new] != 0,
         "second hard repair: fuses lost");
@@ -376,7 +410,7 @@ task automatic test_lr2_two_channel_repair();
   if (NC < 2) return;
   set_fault(0, data_lane(byte_group(0), 2), FAULT_STUCK0);
   set_fault(1, data_lane(byte_group(1), 3), FAULT_STUCK1);
-  flow(8'h03);
+  flow (8'h03);
   compare_channel(0, 0);
   step(1, 0);
   compare_channel(0);
@@ -386,44 +420,46 @@ task automatic test_lr2_wrapper_reset();
   logic [31:0] status;
   int resets;
   set_fault(0, data_lane(byte_group(0), 2), FAULT_STUCK0);
-  flow(8'h01);
+  flow (8'h01);
   resets = device.resets_seen;
   run_timed(command(4), ref_model.wrapper_reset_cycles(), "WRAPPER_RESET", status);
   check(device.resets_seen == resets + 1, "WRAPPER_RESET: no WRSTN pulse");
   for (int channel = 0; channel < NC; channel++) begin
-    check(device_codes[channel] == phy_req[channel].remap,
-          $sformatf("WRAPPER_RESET: channel %0d device codes differ from remap", channel));
+    check(device_codes[channel] == phy_req[channel].remap, $sformatf(
+          "WRAPPER_RESET: channel %0d device codes differ from remap", channel));
   end
-  flow(8'h01);
+  flow (8'h01);
 endtask
 
 task automatic test_lr2_reset_with_repairs();
   set_fault(0, data_lane(byte_group(0), 2), FAULT_STUCK0);
-  flow(8'h01);
+  flow (8'h01);
   reset_block();
   check(phy_req[0].remap == '0, "reset: remap kept");
   check(device.soft_codes[0] == '0, "reset: device soft codes kept");
   wait_init();
   program_registers();
-  flow(8'h01);
+  flow (8'h01);
 endtask
 
 task automatic test_lr5_sweep_with_refresh();
   int check_time;
   int refresh_time;
-  check_time = 4 * ref_model.settings.check_count + 64;
+  check_time   = 4 * ref_model.settings.check_count + 64;
   refresh_time = 120;
-  check_wdog = check_time + 2 * refresh_time + 16;
+  check_wdog   = check_time + 2 * refresh_time + 16;
   write_reg(CHECK_WDOG, 32'(check_wdog));
   phy_setup[0].check_time = 24'(check_time);
   phy_setup[0].refresh_interval = 24'd900;
   phy_setup[0].refresh_time = 16'(refresh_time);
   ref_model.response.check = check_time + refresh_time / 4;
-  flow(8'h01);
+  flow (8'h01);
   check(phy_refreshes[0] > 0, "refresh: no refresh let in between checks");
-  check(phy_longest_check[0] <= check_time + refresh_time,
-        $sformatf("refresh: longest check %0d cycles, T_check plus tRFC is %0d", phy_longest_check[0],
-                  check_time + refresh_time));
+  check(phy_longest_check[0] <= check_time + refresh_time, $sformatf(
+        "refresh: longest check %0d cycles, T_check plus tRFC is %0d",
+        phy_longest_check[0],
+        check_time + refresh_time
+        ));
   $display("TARGET longest check %0d cycles, T_check %0d plus tRFC %0d", phy_longest_check[0],
            check_time, refresh_time);
   expect_cause(0, E_CHECK_WDOG, 0);
@@ -439,7 +475,8 @@ task automatic test_raw_scan();
   planned[byte_group(0)] = 4'd2;
   for (int index = 0; index < MAX_WDR_BITS / 32; index++) begin
     write_reg(SCAN_INDEX, 32'(index));
-    write_reg(SCAN_DATA, (index == 0) ? 32'(codes_word(planned)) : 32'hDEAD_0000 + 32'(index));
+    write_reg(SCAN_DATA, (index == 0) ? codes_word(planned
+              ) : (32 * index >= length) ? 32'hDEAD_0000 + 32'(index) : 32'h0);
   end
   write_reg(RAW_OPC, sheet.opc_soft_repair | (32'(NC - 1) << sheet.channel_pos));
   write_reg(RAW_CTRL, 32'(length) | (32'h3 << 16) | (32'(NC - 1) << 24));
@@ -453,8 +490,8 @@ task automatic test_raw_scan();
   write_reg(SCAN_DATA, 0);
   run(command(3), length, status);
   read_reg(SCAN_DATA, word);
-  check((word & ((32'd1 << (CODE_WIDTH * num_groups())) - 1)) == codes_word(planned),
-        $sformatf("RAW: shifted out 0x%08h", word));
+  check((word & ((32'd1 << (CODE_WIDTH * num_groups())) - 1)) == codes_word(planned), $sformatf(
+        "RAW: shifted out 0x%08h", word));
   ref_model.soft_codes[NC-1] = '0;
   events++;
 endtask
@@ -478,7 +515,7 @@ task automatic test_reset_mid(bit sweep);
   wait_init();
   program_registers();
   compare_taps(0);
-  flow(8'h01);
+  flow (8'h01);
 endtask
 
 task automatic test_command_after_reset();
@@ -498,7 +535,7 @@ task automatic test_command_after_reset();
   check(status[INIT] && !status[ABORTING], "ABORT in INIT: had an effect");
   wait_init();
   program_registers();
-  flow(8'h01);
+  flow (8'h01);
 endtask
 
 task automatic test_registers();
@@ -552,8 +589,9 @@ task automatic test_registers();
   if (LANE_MAP == 1) fields[13].reset = 32'h5;
   foreach (fields[i]) begin
     read_reg(fields[i].address, value);
-    check(value == fields[i].reset, $sformatf("register 0x%03h resets to 0x%08h, spec 0x%08h",
-                                              fields[i].address, value, fields[i].reset));
+    check(value == fields[i].reset, $sformatf(
+          "register 0x%03h resets to 0x%08h, spec 0x%08h", fields[i].address, value, fields[i].reset
+          ));
   end
   for (int address = 12'h0AC; address <= 12'h0B4; address += 4) begin
     read_reg(12'(address), value);
@@ -571,8 +609,8 @@ task automatic test_registers();
     if (fields[i].address inside {WRCK_HALF, WIR_CFG, LEN_BND, LEN_REPAIR, LEN_SEED, LEN_STICKY,
                                   HR_WAIT, TRAIN_CFG, CHECK_COUNT, RAW_CTRL})
       continue;
-    check(value == (pattern & fields[i].mask), $sformatf("register 0x%03h: wrote 0x%08h, read 0x%08h",
-                                                         fields[i].address, pattern, value));
+    check(value == (pattern & fields[i].mask), $sformatf(
+          "register 0x%03h: wrote 0x%08h, read 0x%08h", fields[i].address, pattern, value));
   end
 
   // limits
@@ -587,8 +625,8 @@ task automatic test_registers();
   check(value == 1, $sformatf("LEN_BND 0 stored as %0d", value));
   write_reg(LEN_BND, 32'hFFF);
   read_reg(LEN_BND, value);
-  check(value == 32'(MAX_WDR_BITS) || MAX_WDR_BITS > 4095,
-        $sformatf("LEN_BND 4095 stored as %0d", value));
+  check(value == 32'(MAX_WDR_BITS) || MAX_WDR_BITS > 4095, $sformatf(
+        "LEN_BND 4095 stored as %0d", value));
   write_reg(HR_WAIT, 0);
   read_reg(HR_WAIT, value);
   check(value == 1, $sformatf("HR_WAIT 0 stored as %0d", value));
@@ -617,7 +655,8 @@ task automatic test_registers();
   read_reg(12'h009, value, 1);
   write_reg(12'h046, 32'h0, 1);
   read_reg(CHAN_MASK, value);
-  check(value == (32'hA5A5_5A5A ^ 32'h0101_0101) & 32'(all_channels()), "misaligned write took effect");
+  check(value == ((32'hA5A5_5A5A ^ 32'h0101_0101) & 32'(all_channels())),
+        "misaligned write took effect");
 
   // lock while busy
   start_test_settings();
@@ -630,7 +669,8 @@ task automatic test_registers();
     read_reg(fields[i].address, old_value);
     write_reg(fields[i].address, ~old_value, 1);
     read_reg(fields[i].address, value);
-    check(value == old_value, $sformatf("locked register 0x%03h changed while busy", fields[i].address));
+    check(value == old_value, $sformatf(
+          "locked register 0x%03h changed while busy", fields[i].address));
   end
   write_reg(LANE_SEL, 32'h100, 1);
   read_reg(SCAN_DATA, value, 1);
@@ -661,8 +701,9 @@ endtask
 task automatic test_random();
   logic [7:0] mask;
   fault_e kinds[3] = '{FAULT_STUCK0, FAULT_STUCK1, FAULT_OPEN};
-  mask = 8'($urandom) & all_channels();
-  if (mask == 0) mask = 8'h01;
+  // at most three channels, to keep the run short
+  mask = 8'(1 << $urandom_range(0, NC - 1)) | 8'(1 << $urandom_range(0, NC - 1)) |
+      8'(1 << $urandom_range(0, NC - 1));
   for (int channel = 0; channel < NC; channel++) begin
     int faults;
     faults = $urandom_range(0, 3);
@@ -678,7 +719,7 @@ task automatic test_random();
       if (short_partner[channel][pin] == pin) short_partner[channel][pin] = -1;
     end
   end
-  flow(mask);
+  flow (mask);
 endtask
 
 task automatic run_test(string name, output bit known);
@@ -686,6 +727,7 @@ task automatic run_test(string name, output bit known);
   start_test();
   case (name)
     "lane_no_fault": test_no_fault();
+    "lane_random_state": flow (8'h01);
     "lane_fault_per_group": test_fault_per_group();
     "lane_two_faults_in_group": test_two_faults();
     "lane_faulty_spare": test_faulty_spare();

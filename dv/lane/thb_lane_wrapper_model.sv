@@ -4,17 +4,17 @@ module thb_lane_wrapper_model
 #(
     parameter int unsigned NUM_CHANNELS = 8
 ) (
-    input  logic                                 clk,
-    input  thb_lane_wsp_t                        wsp,
-    output logic                                 wso,
-    input  sheet_t                               sheet,
-    input  int                                   wso_delay,
-    input  lanes_t       [NUM_CHANNELS-1:0]      to_driven,
-    output lanes_t       [NUM_CHANNELS-1:0]      from_driven,
-    output codes_t       [NUM_CHANNELS-1:0]      codes,
-    output logic         [NUM_CHANNELS-1:0]      read_ready,
-    input  logic         [NUM_CHANNELS-1:0]      write_strobe,
-    input  lanes_t       [NUM_CHANNELS-1:0]      write_pass
+    input  logic                             clk,
+    input  thb_lane_wsp_t                    wsp,
+    output logic                             wso,
+    input  sheet_t                           sheet,
+    input  int                               wso_delay,
+    input  lanes_t        [NUM_CHANNELS-1:0] to_driven,
+    output lanes_t        [NUM_CHANNELS-1:0] from_driven,
+    output codes_t        [NUM_CHANNELS-1:0] codes,
+    output logic          [NUM_CHANNELS-1:0] read_ready,
+    input  logic          [NUM_CHANNELS-1:0] write_strobe,
+    input  lanes_t        [NUM_CHANNELS-1:0] write_pass
 );
 
   typedef enum int {
@@ -36,11 +36,11 @@ module thb_lane_wrapper_model
   int                      shifts;
   bit                      in_scan;
 
-  codes_t                  soft_codes                [NUM_CHANNELS];
-  codes_t                  hard_codes                [NUM_CHANNELS];
-  lanes_t                  boundary_out        [NUM_CHANNELS];
-  logic   [SHIFT_BITS-1:0] seed                [NUM_CHANNELS];
-  lanes_t                  sticky              [NUM_CHANNELS];
+  codes_t                  soft_codes      [NUM_CHANNELS];
+  codes_t                  hard_codes      [NUM_CHANNELS];
+  lanes_t                  boundary_out    [NUM_CHANNELS];
+  logic   [SHIFT_BITS-1:0] seed            [NUM_CHANNELS];
+  lanes_t                  sticky          [NUM_CHANNELS];
 
   // fuse programming
   int                      program_left;
@@ -51,6 +51,7 @@ module thb_lane_wrapper_model
 
   // seen by the tests
   int                      wir_loads;
+  bit                      dirty;
   int                      resets_seen;
   logic   [          31:0] last_wir;
 
@@ -93,7 +94,8 @@ module thb_lane_wrapper_model
     logic [SHIFT_BITS-1:0] image;
     image = '0;
     for (int group = 0; group < num_groups(); group++) begin
-      for (int b = 0; b < CODE_WIDTH; b++) image[int'(map.groups[group].offset)+b] = value[group][b];
+      for (int b = 0; b < CODE_WIDTH; b++)
+      image[int'(map.groups[group].offset)+b] = value[group][b];
     end
     return image;
   endfunction
@@ -102,7 +104,8 @@ module thb_lane_wrapper_model
     codes_t value;
     value = '0;
     for (int group = 0; group < num_groups(); group++) begin
-      for (int b = 0; b < CODE_WIDTH; b++) value[group][b] = image[int'(map.groups[group].offset)+b];
+      for (int b = 0; b < CODE_WIDTH; b++)
+      value[group][b] = image[int'(map.groups[group].offset)+b];
     end
     return value;
   endfunction
@@ -195,6 +198,7 @@ module thb_lane_wrapper_model
     programs_done = 0;
     wir_loads = 0;
     resets_seen = 0;
+    dirty = 1'b1;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       soft_codes[channel] = '0;
       hard_codes[channel] = '0;
@@ -207,7 +211,10 @@ module thb_lane_wrapper_model
   // WRSTN: every WIR to bypass, soft codes cleared, hard codes kept
   always @(negedge wsp.wrstn) begin
     resets_seen++;
+    dirty = 1'b1;
     inst = INST_BYPASS;
+    shifts = 0;
+    in_scan = 1'b0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) soft_codes[channel] = '0;
     if (program_left > 0) begin
       program_errors++;
@@ -218,6 +225,7 @@ module thb_lane_wrapper_model
   end
 
   always @(posedge wsp.wrck) begin
+    dirty = 1'b1;
     if (wsp.wrstn) begin
       if (program_left > 0) begin
         if (wsp.select_wir || wsp.capture_wr || wsp.shift_wr || wsp.update_wr) begin
@@ -237,8 +245,8 @@ module thb_lane_wrapper_model
         end
         if (wsp.update_wr) begin
           if (shifts != int'(sheet.wir_length))
-            fail($sformatf("wrapper: WIR op shifted %0d bits, WIR is %0d", shifts,
-                           sheet.wir_length));
+            fail($sformatf("wrapper: WIR op shifted %0d bits, WIR is %0d", shifts, sheet.wir_length
+                 ));
           decode();
           shifts  = 0;
           in_scan = 1'b0;
@@ -257,16 +265,24 @@ module thb_lane_wrapper_model
         end
         if (wsp.update_wr) begin
           if (shifts != selected_length())
-            fail($sformatf("wrapper: WDR op (instruction %s) shifted %0d bits, register is %0d",
-                           inst.name(), shifts, selected_length()));
+            fail($sformatf(
+                 "wrapper: WDR op (instruction %s) shifted %0d bits, register is %0d",
+                 inst.name(),
+                 shifts,
+                 selected_length()
+                 ));
           update();
           shifts  = 0;
           in_scan = 1'b0;
         end
         if (!wsp.capture_wr && !wsp.shift_wr && !wsp.update_wr && in_scan) begin
           if (shifts != selected_length())
-            fail($sformatf("wrapper: WDR op (instruction %s) shifted %0d bits, register is %0d",
-                           inst.name(), shifts, selected_length()));
+            fail($sformatf(
+                 "wrapper: WDR op (instruction %s) shifted %0d bits, register is %0d",
+                 inst.name(),
+                 shifts,
+                 selected_length()
+                 ));
           shifts  = 0;
           in_scan = 1'b0;
         end
@@ -295,15 +311,24 @@ module thb_lane_wrapper_model
         for (int lane = 0; lane < num_lanes(); lane++) begin
           if (!map.lanes[lane].sticky_valid) continue;
           if (inst != INST_STICKY || inst_channel != channel || !write_pass[channel][lane] ||
-              spare_in_force(in_force(channel), lane))
+              spare_in_force(
+                  in_force(channel), lane
+              ))
             sticky[channel][int'(map.lanes[lane].sticky)] = 1'b1;
         end
       end
     end
   end
 
-  // one cycle late, which no test can see
+  // one cycle late, which no test can see; recomputed only after a WRCK edge or reset
   always @(posedge clk) begin
+    if (dirty) begin
+      dirty = 1'b0;
+      outputs();
+    end
+  end
+
+  function automatic void outputs();
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       codes[channel] = in_force(channel);
       read_ready[channel] = inst == INST_READ_PATTERN && inst_channel == channel &&
@@ -318,6 +343,6 @@ module thb_lane_wrapper_model
         end
       end
     end
-  end
+  endfunction
 
 endmodule
