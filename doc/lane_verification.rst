@@ -101,7 +101,9 @@ PHY model
 
 The PHY model acknowledges drive, sample and check requests after set
 response times (0 is allowed, with the acknowledge in the first cycle of the
-request). It keeps one tap per lane and direction, reset to ``reset_tap`` with
+request). Its acknowledges are combinational on its state, which moves one
+time unit after the clock edge, so that they never race with the block
+sampling them at the edge. It keeps one tap per lane and direction, reset to ``reset_tap`` with
 ``rst_n``, and a broadcast changes exactly the trained lanes of the direction
 under the codes in force. A read check passes a lane when it is carried on a
 good wire whose read eye holds the lane's tap and the wrapper sends the read

@@ -142,126 +142,143 @@ module thb_lane_phy_model
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int direction = 0; direction < 2; direction++) begin
-        for (int lane = 0; lane < MAX_LANES; lane++)
-        phy_tap[CHANNEL][direction][lane] = int'(reset_tap);
-      end
-      drive_latched = '0;
-      drive_age = 0;
-      sample_age = 0;
-      check_age = 0;
-      drive_done = 0;
-      sample_done = 0;
-      check_done = 0;
-      stray_ack = 0;
-      stalled = 0;
-    end else begin
-      if (setup != last_setup) begin
-        drive_count  = 0;
-        sample_count = 0;
-        check_count  = 0;
-        last_setup   = setup;
-      end
-      if (stray_ack > 0) stray_ack--;
+  function automatic void reset_state();
+    for (int direction = 0; direction < 2; direction++) begin
+      for (int lane = 0; lane < MAX_LANES; lane++)
+      phy_tap[CHANNEL][direction][lane] = int'(reset_tap);
+    end
+    drive_latched = '0;
+    drive_age = 0;
+    sample_age = 0;
+    check_age = 0;
+    drive_done = 0;
+    sample_done = 0;
+    check_done = 0;
+    stray_ack = 0;
+    stalled = 0;
+  endfunction
 
-      // drive
-      if (rsp.drive_ack && req.drive_req) begin
-        drive_latched = req.drive_data;
-        if (drive_age > longest_drive) longest_drive = drive_age;
-        drive_done = 1;
-        drive_count++;
-      end
-      if (req.drive_req) drive_age++;
+  // The state moves one time unit after the edge, so that the acknowledges, which are
+  // combinational on it, never race with the block sampling them.
+  always @(posedge clk or negedge rst_n) begin
+    thb_lane_phy_req_t seen_req;
+    thb_lane_phy_rsp_t seen_rsp;
+    if (!rst_n) reset_state();
+    else begin
+      seen_req = req;
+      seen_rsp = rsp;
+      #1;
+      if (!rst_n) reset_state();
       else begin
-        if (drive_age > 0 && !drive_done) begin
-          stray_ack = 4;
+        if (setup != last_setup) begin
+          drive_count  = 0;
+          sample_count = 0;
+          check_count  = 0;
+          last_setup   = setup;
+        end
+        if (stray_ack > 0) stray_ack--;
+
+        // drive
+        if (seen_rsp.drive_ack && seen_req.drive_req) begin
+          drive_latched = seen_req.drive_data;
+          if (drive_age > longest_drive) longest_drive = drive_age;
+          drive_done = 1;
           drive_count++;
         end
-        drive_age  = 0;
-        drive_done = 0;
-      end
+        if (seen_req.drive_req) drive_age++;
+        else begin
+          if (drive_age > 0 && !drive_done) begin
+            stray_ack = 4;
+            drive_count++;
+          end
+          drive_age  = 0;
+          drive_done = 0;
+        end
 
-      // sample
-      if (rsp.sample_ack && req.sample_req) begin
-        if (sample_age > longest_sample) longest_sample = sample_age;
-        sample_done = 1;
-        sample_count++;
-      end
-      if (req.sample_req) sample_age++;
-      else begin
-        if (sample_age > 0 && !sample_done) begin
-          stray_ack = 4;
+        // sample
+        if (seen_rsp.sample_ack && seen_req.sample_req) begin
+          if (sample_age > longest_sample) longest_sample = sample_age;
+          sample_done = 1;
           sample_count++;
         end
-        sample_age  = 0;
-        sample_done = 0;
-      end
-
-      // check, with a refresh let in where one is due
-      if (req.check_req && check_age == 0 && !check_done) begin
-        check_limit = int'(setup.check_time);
-        if (refresh_due) begin
-          check_limit += int'(setup.refresh_time);
-          refresh_due = 0;
-          refreshes_let_in++;
-          phy_refreshes[CHANNEL]++;
-        end
-      end
-      if (rsp.check_ack && req.check_req) begin
-        if (check_age > longest_check) longest_check = check_age;
-        check_done = 1;
-        check_count++;
-        checks_seen++;
-        phy_checks[CHANNEL]++;
-        if (check_age > phy_longest_check[CHANNEL]) phy_longest_check[CHANNEL] = check_age;
-      end
-      if (req.check_req) check_age++;
-      else begin
-        if (check_age > 0 && !check_done) begin
-          stray_ack = 4;
-          check_count++;
-        end
-        check_age  = 0;
-        check_done = 0;
-      end
-
-      if (setup.refresh_interval != 0) begin
-        refresh_timer++;
-        if (refresh_timer >= int'(setup.refresh_interval)) begin
-          refresh_timer = 0;
-          refresh_due   = 1;
-        end
-      end
-
-      // delay writes
-      if (req.delay_valid) begin
-        int direction;
-        direction = req.delay_write ? WRITE : READ;
-        delay_writes++;
-        if (!req.training_active) fail($sformatf("phy %0d: delay write outside training", CHANNEL));
-        if (int'(req.delay_tap) >= (1 << tap_width))
-          fail($sformatf("phy %0d: delay tap %0d above the tap width", CHANNEL, req.delay_tap));
-        if (req.delay_all) begin
-          broadcasts++;
-          for (int lane = 0; lane < num_lanes(); lane++) begin
-            if (trained(direction, lane)) phy_tap[CHANNEL][direction][lane] = int'(req.delay_tap);
+        if (seen_req.sample_req) sample_age++;
+        else begin
+          if (sample_age > 0 && !sample_done) begin
+            stray_ack = 4;
+            sample_count++;
           end
-        end else begin
-          int lane;
-          lane = lane_of_phy(int'(req.delay_lane));
-          if (lane < 0)
-            fail($sformatf("phy %0d: delay write to lane %0d", CHANNEL, req.delay_lane));
-          else phy_tap[CHANNEL][direction][lane] = int'(req.delay_tap);
+          sample_age  = 0;
+          sample_done = 0;
         end
-      end
-      if (req.check_req && !req.training_active)
-        fail($sformatf("phy %0d: check outside training", CHANNEL));
 
-      // faults that show once the channel is remapped
-      if (codes != '0 && codes != last_codes) activate_pending(CHANNEL);
-      last_codes = codes;
+        // check, with a refresh let in where one is due
+        if (seen_req.check_req && check_age == 0 && !check_done) begin
+          check_limit = int'(setup.check_time);
+          if (refresh_due) begin
+            check_limit += int'(setup.refresh_time);
+            refresh_due = 0;
+            refreshes_let_in++;
+            phy_refreshes[CHANNEL]++;
+          end
+        end
+        if (seen_rsp.check_ack && seen_req.check_req) begin
+          if (check_age > longest_check) longest_check = check_age;
+          check_done = 1;
+          check_count++;
+          checks_seen++;
+          phy_checks[CHANNEL]++;
+          if (check_age > phy_longest_check[CHANNEL]) phy_longest_check[CHANNEL] = check_age;
+        end
+        if (seen_req.check_req) check_age++;
+        else begin
+          if (check_age > 0 && !check_done) begin
+            stray_ack = 4;
+            check_count++;
+          end
+          check_age  = 0;
+          check_done = 0;
+        end
+
+        if (setup.refresh_interval != 0) begin
+          refresh_timer++;
+          if (refresh_timer >= int'(setup.refresh_interval)) begin
+            refresh_timer = 0;
+            refresh_due   = 1;
+          end
+        end
+
+        // delay writes
+        if (seen_req.delay_valid) begin
+          int direction;
+          direction = seen_req.delay_write ? WRITE : READ;
+          delay_writes++;
+          if (!seen_req.training_active)
+            fail($sformatf("phy %0d: delay write outside training", CHANNEL));
+          if (int'(seen_req.delay_tap) >= (1 << tap_width))
+            fail($sformatf("phy %0d: delay tap %0d above the tap width", CHANNEL, seen_req.delay_tap
+                 ));
+          if (seen_req.delay_all) begin
+            broadcasts++;
+            for (int lane = 0; lane < num_lanes(); lane++) begin
+              if (trained(direction, lane))
+                phy_tap[CHANNEL][direction][lane] = int'(seen_req.delay_tap);
+            end
+          end else begin
+            int lane;
+            lane = lane_of_phy(int'(seen_req.delay_lane));
+            if (lane < 0)
+              fail($sformatf("phy %0d: delay write to lane %0d", CHANNEL, seen_req.delay_lane));
+            else phy_tap[CHANNEL][direction][lane] = int'(seen_req.delay_tap);
+          end
+        end
+        if (seen_req.check_req && !seen_req.training_active)
+          fail($sformatf("phy %0d: check outside training", CHANNEL));
+
+        // faults that show once the channel is remapped
+        if (codes != '0 && codes != last_codes) activate_pending(CHANNEL);
+        last_codes = codes;
+
+      end
     end
   end
 

@@ -176,28 +176,31 @@ module thb_lane_tb;
 
   // APB
 
+  // driven and sampled at the falling edge, away from the design's clock edge
   task automatic apb(input bit write, input logic [11:0] address, input logic [31:0] wdata,
-                     output logic [31:0] rdata, output bit error);
+                     output logic [31:0] rdata, output bit error, input bit at_once = 0);
     int waits;
-    apb_req.psel    <= 1'b1;
-    apb_req.penable <= 1'b0;
-    apb_req.pwrite  <= write;
-    apb_req.paddr   <= address;
-    apb_req.pwdata  <= wdata;
-    apb_req.pstrb   <= 4'($urandom);
-    apb_req.pprot   <= 3'($urandom);
-    @(posedge clk);
-    apb_req.penable <= 1'b1;
+    if (!at_once) @(negedge clk);
+    apb_req.psel    = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite  = write;
+    apb_req.paddr   = address;
+    apb_req.pwdata  = wdata;
+    apb_req.pstrb   = 4'($urandom);
+    apb_req.pprot   = 3'($urandom);
+    @(negedge clk);
+    apb_req.penable = 1'b1;
     waits = 0;
     do begin
-      @(posedge clk);
+      @(negedge clk);
       waits++;
     end while (!apb_rsp.pready && waits < 8);
     rdata = apb_rsp.prdata;
     error = apb_rsp.pslverr;
-    check(waits == 2, $sformatf("apb: access to 0x%03h took %0d wait states", address, waits - 1));
-    apb_req.psel    <= 1'b0;
-    apb_req.penable <= 1'b0;
+    check(waits == 1, $sformatf("apb: access to 0x%03h took %0d wait states", address, waits));
+    @(negedge clk);
+    apb_req.psel    = 1'b0;
+    apb_req.penable = 1'b0;
   endtask
 
   task automatic write_reg(logic [11:0] address, logic [31:0] value, bit expect_error = 0);
@@ -318,9 +321,10 @@ module thb_lane_tb;
   endtask
 
   task automatic reset_block(int cycles = 5);
-    rst_n <= 1'b0;
-    repeat (cycles) @(posedge clk);
-    rst_n <= 1'b1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
     @(posedge clk);
     ref_model.reset();
   endtask

@@ -522,11 +522,13 @@ task automatic test_command_after_reset();
   logic [31:0] status;
   logic [31:0] int_status;
   bit error;
-  rst_n <= 1'b0;
-  repeat (3) @(posedge clk);
-  rst_n <= 1'b1;
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (3) @(negedge clk);
+  // the set-up phase is the first cycle with rst_n high
+  rst_n = 1'b1;
   ref_model.reset();
-  apb(1, CMD, command(1), status, error);
+  apb(1, CMD, command(1), status, error, 1);
   check(error, "command in the first cycle after reset: not refused");
   read_reg(INT_STATUS, int_status);
   check(int_status[1], "command in the first cycle after reset: INT_STATUS.REFUSED not set");
@@ -538,16 +540,19 @@ task automatic test_command_after_reset();
   flow (8'h01);
 endtask
 
+// one register of the access test
+typedef struct {
+  logic [11:0] address;
+  logic [31:0] mask;
+  logic [31:0] reset;
+  bit locked;
+} field_t;
+
 task automatic test_registers();
   logic [31:0] value;
   logic [31:0] status;
   logic [31:0] config_value;
-  struct {
-    logic [11:0] address;
-    logic [31:0] mask;
-    logic [31:0] reset;
-    bit locked;
-  } fields[$];
+  field_t fields[$];
   int cycles;
   // reset values after INIT
   reset_block();
@@ -704,6 +709,21 @@ task automatic test_random();
   // at most three channels, to keep the run short
   mask = 8'(1 << $urandom_range(0, NC - 1)) | 8'(1 << $urandom_range(0, NC - 1)) |
       8'(1 << $urandom_range(0, NC - 1));
+  // another WRCK speed and WIR layout
+  sheet.wir_length = 6'(8 + $urandom_range(0, 8));
+  sheet.channel_pos = 5'(5 + $urandom_range(0, int'(sheet.wir_length) - 8));
+  ref_model.settings.wir_length = int'(sheet.wir_length);
+  ref_model.settings.half = 4 + $urandom_range(0, 3);
+  half = ref_model.settings.half;
+  wso_delay = half - 1;
+  program_registers();
+  // acknowledges from the first cycle of a request on
+  ref_model.response.drive  = $urandom_range(0, 4);
+  ref_model.response.sample = $urandom_range(0, 4);
+  for (int channel = 0; channel < NC; channel++) begin
+    phy_setup[channel].drive_time  = 16'(ref_model.response.drive);
+    phy_setup[channel].sample_time = 16'(ref_model.response.sample);
+  end
   for (int channel = 0; channel < NC; channel++) begin
     int faults;
     faults = $urandom_range(0, 3);

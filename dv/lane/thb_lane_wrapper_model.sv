@@ -322,6 +322,7 @@ module thb_lane_wrapper_model
 
   // one cycle late, which no test can see; recomputed only after a WRCK edge or reset
   always @(posedge clk) begin
+    #1;
     if (dirty) begin
       dirty = 1'b0;
       outputs();
