@@ -254,7 +254,49 @@ The tests take these readings:
 Results
 -------
 
-RESULTS_PLACEHOLDER
+``make lane-test JOBS=1`` ran the 40 lines of ``dv/lane/tests.txt`` in 635 s
+on one core of a loaded machine: 39 passed and one failed, a known issue. The
+sum of the run times is the figure that counts against the CI budget, so two
+free cores take about half of it.
+
+=====================================  =======================================================
+run                                    result
+=====================================  =======================================================
+lane_faulty_spare                      fails: a group whose spare (RRED) is open and whose R0
+                                       is stuck at 1 reads ``GROUP_RESULT`` 0x0002_0002
+                                       (unrepairable, two failing lanes, ``NO_SPARE`` 0); the
+                                       reference expects ``NO_SPARE`` 1, because the spare
+                                       failed. Listed in ``dv/known_issues.txt``
+every other run                        passes
+=====================================  =======================================================
+
+WRCK cycles of whole commands against the reference model, from the same run
+(a command must be within 5%):
+
+=====================================  ==============  ==============
+command                                measured        reference
+=====================================  ==============  ==============
+FLOW, 8 channels, no repair            97,761          97,801
+FLOW, 1 channel, no repair             12,221          12,226
+FLOW with refreshes (LR-5)             12,753          12,574
+HARD_READ                              179             179
+ICT                                    6,006           6,006
+SOFT_REPAIR                            6,100           6,100
+TRAIN_READ                             556             561
+TRAIN_WRITE                            5,482           5,482
+HARD_REPAIR, programmed                544             544
+HARD_REPAIR, refused                   95              95
+WRAPPER_RESET, 8 channels              688             688
+RAW, 72 bits with capture and update   86              86
+=====================================  ==============  ==============
+
+In ``lane_lr5_sweep_with_refresh`` every check took T_check = 96 cycles
+(``CHECK_COUNT`` = 8) and a refresh of 120 cycles was let into the checks that
+found one due. The longest check measured 216 cycles, which is T_check plus
+tRFC, and no check watchdog fired with ``CHECK_WDOG`` at T_check plus two tRFC
+and 16 cycles.
+
+The channel counts 3 to 7 (``make lane-test-channels``) VERILATOR_CHANNELS
 
 Coverage
 --------
