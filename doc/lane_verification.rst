@@ -303,3 +303,45 @@ Coverage
 
 Mutants
 -------
+
+The lane units have 30 mutants of their own in ``dv/mutants/lane_table.tsv``,
+drawn once by ``dv/mutants/draw.py`` (seed ``thb-lane``) from the eight unit
+files, 15 in control logic and 15 in data. The table was committed before any
+run. Each unit's rows run against one test, given in
+``dv/mutants/lane_tests.txt``, and the equivalence, waiver and survivor lists
+of the table are ``dv/mutants/lane_*.txt``. ``make lane-mutants`` runs them,
+and ``make mutants`` runs them after the controller's. The rows fall on the
+register file (11), flow control (9), the interconnect test (3), the scan
+engine, the scan buffer and the lane results (2 each) and the repair engine
+(1). Row m02 turned ``<=`` into ``<`` in a state assignment, which does not
+build, so it was taken out and row m31 (repair, control) was drawn in its
+place.
+
+The run was stopped after six rows, because two of them keep the simulator
+running until its 900 s limit, and the remaining 24 rows were not run.
+
+=====  ===================================================  ==============================
+row    fault                                                result
+=====  ===================================================  ==============================
+m01    the lane window is cleared in every cycle out of     survives ``lane_abort_steps``,
+       reset (``thb_lane_regs``)                            which never reads
+                                                            ``LANE_RESULT``
+m02    a state assignment becomes a comparison              does not build, taken out
+m03    the second pass of a flow is marked after every      survives ``lane_abort_steps``,
+       step but the training classification                 which never sets
+       (``thb_lane_flow``)                                  ``TRAIN_CFG.ONCE``
+m04    the APB wait state is raised outside an access       killed
+       (``thb_lane_regs``)
+m05    APB access on PSEL alone (``thb_lane_regs``)         the bench reports every transfer
+                                                            as an error and does not end,
+                                                            no verdict when stopped
+m06    repair starts in every state but the step start      ``start_when_idle`` fires in
+       (``thb_lane_flow``)                                  every cycle, the bench does not
+                                                            end, no verdict when stopped
+=====  ===================================================  ==============================
+
+The mutant script counts a run that reaches the time limit as a survivor, so
+m05 and m06 would count as survivors although the bench reports errors. The
+bench needs a limit on a test's run time, or an end at its first error, for
+such rows to end as killed. m01 and m03 need tests that read the lane window
+after a flow and that run a flow with ``TRAIN_CFG.ONCE`` set.
