@@ -301,6 +301,17 @@ The channel counts 3 to 7 (``make lane-test-channels``) VERILATOR_CHANNELS
 Coverage
 --------
 
+``make lane-coverage`` (also run by ``make coverage``) builds the lane bench in
+Verilator with line and branch coverage and runs the passing lane tests of the
+default build listed in ``dv/coverage/lane_tests.txt``. Only the lane RTL and
+the wrappers it shares are measured (the bench and the macro models are left
+out), and the target is 90% of lines and of branches. Exclusions with a reason
+go in ``dv/coverage/lane_exclusions.txt``, which is empty.
+
+The figures have not been measured yet. One run with two jobs was stopped after
+19 minutes of compiling the bench, on a machine under a load average of about
+40, before any test ran.
+
 Mutants
 -------
 
