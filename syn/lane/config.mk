@@ -15,8 +15,9 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
 # The 16 macros are half of the cell area and carry their pins on M4 along one edge. With a halo
-# of 2 um the router left 1,593 spacing violations at their pin edges, with 5 um 1,025.
-export MACRO_PLACE_HALO = 8 8
+# of 2 um the router left 1,593 spacing violations at their pin edges, with 5 um 1,025, and with
+# 8 um at 30% utilization it still had 1,295 after six rounds.
+export MACRO_PLACE_HALO = 5 5
 
 # slow and fast corners
 export CORNER = WC
@@ -25,7 +26,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan and placement
-export CORE_UTILIZATION ?= 30
+export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
