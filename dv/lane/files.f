@@ -19,5 +19,6 @@ dv/lane/thb_lane_env_pkg.sv
 dv/lane/thb_lane_ref_pkg.sv
 dv/lane/thb_lane_wrapper_model.sv
 dv/lane/thb_lane_phy_model.sv
+dv/lane/thb_lane_phy_checker.sv
 dv/lane/thb_lane_port_checker.sv
 dv/lane/thb_lane_tb.sv
