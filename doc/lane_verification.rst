@@ -40,7 +40,8 @@ file                              contents
 ``thb_lane_wrapper_model.sv``     the stack's 1500 wrapper
 ``thb_lane_phy_model.sv``         one channel's PHY test and training port
 ``thb_lane_ref_pkg.sv``           the reference model (class ``lane_reference``)
-``thb_lane_port_checker.sv``      assertions and checks on the 1500 and PHY ports
+``thb_lane_port_checker.sv``      assertions and checks on the 1500 port
+``thb_lane_phy_checker.sv``       assertions and checks on one channel's PHY port
 ``thb_lane_tb.sv``                testbench top, APB driver, comparisons
 ``thb_lane_tests.svh``            the tests, included into the top
 ================================  ==============================================================
@@ -296,7 +297,19 @@ found one due. The longest check measured 216 cycles, which is T_check plus
 tRFC, and no check watchdog fired with ``CHECK_WDOG`` at T_check plus two tRFC
 and 16 cycles.
 
-The channel counts 3 to 7 (``make lane-test-channels``) VERILATOR_CHANNELS
+``make lane-test-channels JOBS=1`` ran ``lane_no_fault`` with 3 to 7 channels
+and ``lane_lr2_two_channel_repair`` with 3 channels, and all six runs passed.
+
+In Verilator (``--binary --timing --assert``) the testbench of the revision
+before the per-channel PHY checker ran ``lane_registers`` and
+``lane_step_timing``. Every comparison with the reference model and every
+timing check passed, and the step timings were the simulator's to the cycle.
+Both runs failed on the PHY handshake assertions, which were then written
+inside a generate loop: those of channels 1 to 7 fired on channel 0's
+requests, while the procedural checks of the same channels saw no request. The
+assertions are now in a module per channel (``thb_lane_phy_checker``).
+The Verilator build of this revision was not finished in the time given, so
+the lane tests have not yet been run in Verilator with the new checker.
 
 Coverage
 --------
