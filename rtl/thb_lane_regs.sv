@@ -369,7 +369,7 @@ module thb_lane_regs
         last_channel <= cmd_channel;
       end
       if (any_write) begin
-        armed <= word_q == W_ARM && wdata == LANE_ARM_KEY;
+        armed <= write && word_q == W_ARM && wdata == LANE_ARM_KEY;
       end
     end
   end
