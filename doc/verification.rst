@@ -396,31 +396,35 @@ for a test or a mutant row, 1,800 s for a coverage run and the limit of each
 formal task, which the formal verification manual gives under Harnesses and
 modes.
 
-The table gives one run of ``make ci JOBS=2`` held to 2 cores of an 8-core
-machine (``taskset -c 0,1``), on the RTL before the scheduler split and the
-retimed timing engine. Other work kept the machine under a load average of 25
-to 75 during the run, so the times are longer than on an idle machine with 2
-cores. Every target passed.
+The table gives one run of ``make -k ci JOBS=2`` on a clean clone of revision
+b3a08d4, held to 2 cores of an 8-core machine (``taskset -c 0,1``), with an empty
+``HOME``. Other work kept the other six cores busy during the run, at a load
+average of 30 to 40, and until 21:50 it also ran on the two cores of the run, so
+``lint`` took about three times its earlier figure. The controller RTL of that
+revision is that of release 1.0 but for assertions and one flop that only an
+assertion reads. The lane sequencer's lint ran in it, and its tests and proofs
+did not, because they joined CI later.
 
-==========  ========  =====================================================
+==========  ========  ==============================================================
 target      time      note
-==========  ========  =====================================================
-lint        237 s     nine builds in Verilator and slang
-elab        2 s
-test        801 s     86 runs, the longest 66 s
-coverage    1,690 s   builds 1,665 s, runs 25 s
-formal      1,113 s   8 tasks, the longest ``timing_cover`` at 721 s
-mutants     394 s     30 rows
-all         4,237 s   ``make ci``
-==========  ========  =====================================================
+==========  ========  ==============================================================
+lint        879 s     18 controller and 14 lane builds, the format check of 84 files
+elab        8 s
+test        1,985 s   120 runs, 118 passed, 1 known issue, 1 failed (a stress run that
+                      the later bound on the entry cycle passes)
+coverage    981 s     builds 767 s, runs 214 s, one cover point missed (a REFSB of PC1
+                      in slot 1, since added to the coverage list)
+formal      1,408 s   9 tasks, the two refresh tasks of that revision undecided
+mutants     see note  30 rows
+==========  ========  ==============================================================
 
-On the split scheduler and the retimed timing engine, runs held to 2 cores
-under a load average of 15 to 60 took 283 s for ``lint`` and ``elab``, 660 s
-for ``make test`` (105 runs), 604 s for ``make coverage`` (builds 542 s) and
-919 s for ``make formal`` (9 tasks). ``make mutants`` took 582 s on 4 cores.
-That coverage run reached 99.2% of lines (966 of 974), 94.3% of branches
-(1,102 of 1,168) and 241 of 242 cover points, with one waived. The test run
-failed ``test_review_stress`` with seed 3, on an order check of the testbench.
+Without the mutants the run took 5,261 s (88 minutes). The mutants took 582 s
+on 4 cores in an earlier revision, so the whole run under this load is about 95
+minutes, over the 90 minutes of the requirements. On the release revision the
+refresh tasks take 225 s and 71 s alone (``refresh_prove`` and ``refresh_cover``)
+in place of the 885 s they held here, the lane tests add 40 runs (138 s with 6
+jobs) and the lane proofs about 10 s. No whole run on an idle 2-core machine has
+been made.
 
 Results
 -------

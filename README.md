@@ -1,5 +1,8 @@
 # Taupe-HBMC
 
+This is release 1.0 of the controller. The repository also holds the controller's first companion block, the
+lane repair and training sequencer, which is under development (see below).
+
 Taupe-HBMC is a memory controller for one HBM2 channel in pseudo-channel mode. It serves the 128-bit channel as two
 64-bit pseudo-channels with 32-byte atoms at burst length 4, behind an AXI4 slave port of 512 bits and an APB register
 port, and ends at a command-level PHY interface with two row and two column command slots per controller cycle. The
@@ -33,7 +36,8 @@ reference flow is ASAP7 with the controller clock at 425 MHz and HBM CK at 850 M
   all run-time registers in CK, from legality bits and counter next-states that are registered a cycle ahead and
   selected by the issue, and a packer whose bus turns keep the two pseudo-channels within one command.
 - All-bank and per-bank refresh with postponement and pull-in. A per-bank refresh goes to a closed bank with no
-  queued request, and an urgent one holds back the ACTs of its pseudo-channel until it has issued. A pull-in or a
+  queued request and never to a bank inside its tRFCSB, and an urgent one holds back the ACTs of its pseudo-channel
+  until it has issued. A pull-in or a
   self-refresh entry that has not issued gives way to an arriving request. A TEMP-driven rate table, power-down,
   self-refresh and a catastrophic-temperature shutdown that drains, closes all pages and reports.
 - Two (72,64) SECDED codewords per 128-bit word on the DM pins, error logs, device parity logging and an interrupt.
@@ -53,23 +57,27 @@ The test command is `make ci`, which runs `make lint`, `make elab`, `make test`,
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default build and on every parameter end |
-| `make elab` | reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make test` | the unit benches and the top-level tests of `dv/tests.txt`, each top-level run from a random register state drawn from its seed, with a summary line |
-| `make coverage` | line and branch coverage of the RTL in Verilator over the default and low-end builds, and the test plan's cover points |
-| `make formal` | SymbiYosys proofs at 4 banks and 8-entry queues (4-entry front-end buffers in two tasks), with a time limit per task |
+| `make lint` | Verilator `-Wall` and slang on the default build and on every parameter end of both blocks, and a check that every SystemVerilog file is left unchanged by Verible's formatter with its default options |
+| `make elab` | reads the whole controller in synthesis and refuses latches, combinational loops, undriven and multiply driven nets |
+| `make test` | the unit benches and the top-level tests of `dv/tests.txt`, each top-level run from a random register state drawn from its seed, and the lane sequencer tests of `dv/lane/tests.txt` (`make lane-test`) |
+| `make coverage` | line and branch coverage of the controller RTL in Verilator over the default and low-end builds, and the test plan's cover points |
+| `make formal` | SymbiYosys proofs of the controller at 4 banks and 8-entry queues, and of the lane sequencer's scan port and arm key, with a time limit per task |
 | `make mutants` | the 30 drawn mutants of `dv/mutants/table.tsv`, each run against its test on a copy of the RTL, and the equivalence proofs of the rows that no test can catch |
+| `make coverage-high` | the same coverage on the high-end build (outside CI) |
 | `make model` | the Murphi models of the per-line ordering protocol and the selection pipeline (outside CI) |
 | `make synth` | full-size synthesis for ASAP7 at the slow corner and 425 MHz (outside CI) |
-| `make pnr` | synthesis, a gate-level run, place and route of the whole design at both corners, the report check, the equivalence of the routed netlist and the reset check from X (outside CI, about 25 minutes with 8 jobs) |
+| `make pnr` | synthesis, a gate-level run, place and route of the whole controller at both corners, the report check, the equivalence of the routed netlist and the reset check from X (outside CI, about 80 minutes with 6 jobs on a loaded machine) |
+| `make lane-test-channels`, `make lane-coverage`, `make lane-mutants`, `make lane-synth`, `make lane-pnr` | the lane sequencer's flows at 3 to 7 channels, coverage, mutants, synthesis and layout (outside CI, see the lane sequencer's known issues) |
 
 The tool commands and versions are kept in `tools/`, described in `tools/README.rst`. The order, limits and
 per-target times of a CI run are given in `doc/verification.rst`.
 
 ## Measured results
 
-The figures below are from the reference timing set of `doc/interface.rst` at the default parameters. The `make test`
-figures were taken on the landed RTL.
+The figures below are from the reference timing set of `doc/interface.rst` at the default parameters. The
+`make test` figures come from one `make ci JOBS=2` held to two cores, on revision b3a08d4, whose controller RTL is
+that of release 1.0 but for assertions and one flop that only an assertion reads. The `make pnr` and `make synth`
+figures come from one `make pnr` on the same revision, started from a clean build folder.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
@@ -82,90 +90,122 @@ figures were taken on the landed RTL.
 | the same to a closed bank | 22 cycles | reported only | `make test` (`test_target_idle_latency`) |
 | full-line write streaming, both pseudo-channels, per-bank refresh, non-ECC and ECC | 96.7% and 96.7% | at least 90% | `make test` (`test_write_streaming`, `test_write_streaming_ecc`) |
 | the same with all-bank refresh, window after the debt can reach its limit | 89.7% | reported only | `make test` (`test_write_streaming`) |
-| two reads to one write, reset watermarks, per-bank refresh | 75.9% | reported only | `make test` (`test_mixed_stream`) |
-| worst setup slack, slow corner, 2,353 ps, unbuffered netlist | -124 ps (343 endpoints, TNS -23,687 ps) | 0 | `make synth` |
-| the same in the timing engine, from the candidate registers through legality, packer and issue | +172 ps | 0 | `make synth` |
-| slack with the synthesis estimate of layout (wires, clock tree, buffers) | +32 ps | 235 ps (10% of the period) | `make synth` |
-| cells, area, registers | 373,591 cells, 58,370 um2, 59,545 registers, 29 register-file macros | | `make synth` |
-| paths from an input port to an output port | 0 | 0 | `make synth` |
-| RTL line and branch coverage, Verilator, merged over the default and low-end builds | 99.1% of lines (978 of 987), 94.4% of branches (1,119 of 1,186) | 90% | `make coverage` |
-| test-plan cover points | 241 of 242 hit, 1 waived | every point hit or waived | `make coverage` |
-| formal proofs | 9 of 9 default tasks pass: refresh debt and per-bank round by k-induction (k = 20), timing table bounded at 7 cycles, scheduler at 9, front end at 12, the AXI response time at 28, and a cover task for each harness | every task passes | `make formal` |
-| mutants | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived (deliberate test bugs on copies of the RTL) | at most two waived | `make mutants` |
-| `make ci` wall time, 8 cores | 16.6 minutes (`.ci/run` on a clean clone, test 308 s, formal 153 s, mutants 178 s) | | `make ci` |
-| `make ci JOBS=2` wall time, pinned to two cores (`taskset -c 0,1`), RTL before the scheduler split and the retimed engine, loaded machine | 71 minutes: lint 237 s, test 801 s, coverage 1,690 s, formal 1,113 s, mutants 394 s | at most 90 minutes | `make ci` |
-| the same targets on two cores on the reworked RTL, run one by one, loaded machine | lint 281 s, test 660 s, coverage 604 s, formal 919 s (mutants 582 s on four cores) | | `make ci` |
-| layout of the whole design, default parameters: cells, area, utilization | 424,975 cells, 62,827 um2, 53.6% | | `make pnr` |
-| setup WNS at the slow (WC) and fast (BC) corners, 2,353 ps | +275.4 ps and +926.9 ps, TNS 0 | 0 | `make pnr` |
-| hold WNS at WC and BC | +19.2 ps and +13.5 ps, TNS 0 | 0 | `make pnr` |
-| hold buffers inserted by layout | 3,224 (1,682 at the clock tree, 1,542 at global route) | | `make pnr` |
-| router DRC violations, unrouted nets | 0 and 0 | 0 | `make pnr` |
+| two reads to one write, reset watermarks, per-bank refresh | 75.6% | reported only | `make test` (`test_mixed_stream`) |
+| age cap bound L and response-time bound, stress with reads to lines that a pending read holds, 8 seeds over the parameter ends | 0 requests late | 0 | `make test` (`test_review_stress`) |
+| refresh debt with a per-bank round at the largest legal tRFCSB, 8, 16 and 32 banks | at most 1 against a POSTPONE of 1 | at most POSTPONE | `make test` (`test_dr31_refsb_round`) |
+| worst setup slack, slow corner, 2,353 ps, unbuffered netlist | -150 ps (41 endpoints, TNS -1,113 ps), in the refresh unit's close-time sum and the scheduler's precharge flags | 0 | `make pnr` (synthesis step) |
+| slack with the synthesis estimate of layout (wires, clock tree, buffers) | -49 ps | 235 ps (10% of the period) | `make pnr` (synthesis step) |
+| cells, area, registers | 375,900 cells, 58,696 um2, 59,856 registers, 29 register-file macros | | `make pnr` (synthesis step) |
+| paths from an input port to an output port | 0 | 0 | `make pnr` (synthesis step) |
+| layout of the whole controller: cells, area, utilization | 424,681 cells, 63,423 um2, 53.8% | | `make pnr` |
+| setup WNS at the slow (WC) and fast (BC) corners, 2,353 ps | +505.2 ps and +1,011 ps, TNS 0 | 0 | `make pnr` |
+| hold WNS at WC and BC | +31.9 ps and +14.0 ps, TNS 0 | 0 | `make pnr` |
+| hold buffers inserted by layout | 5,174 (1,643 at the clock tree, 3,531 at global route) | | `make pnr` |
+| router DRC violations, unrouted nets, slew, capacitance and fanout violations | 0, 0, 0, 0 and 0 | 0 | `make pnr` |
 | routed netlist against the RTL, equivalence checker | equal | equal | `make pnr` |
-| `test_smoke_rw` on the synthesized netlist, control outputs known after reset from X (synthesized and routed) | passed, passed | pass | `make pnr` |
+| `test_smoke_rw` on the synthesized netlist, control outputs known after reset from X (synthesized and routed), a netlist with its resets cut caught | passed, passed, passed, caught | pass | `make pnr` |
+| RTL line and branch coverage, merged over the default and low-end builds | 100% of lines (1,049 of 1,049), 96.4% of branches (1,220 of 1,266) | 90% | `make coverage` |
+| the same, high-end build | 99.9% of lines (839 of 840), 96.1% of branches (969 of 1,008) | 90% | `make coverage-high` |
+| test-plan cover points | 240 of 242 hit, 1 waived, 1 missed on revision b3a08d4 (a REFSB of PC1 in slot 1, reached since by `test_target_streaming` in the coverage list) | every point hit or waived | `make coverage` |
+| formal proofs of the controller | timing rules and tFAW by k-induction (k = 1), refresh debt and per-bank round by k-induction (k = 16, reference timings with tRFCSB free), at most once, own ID and order of the front end by k-induction (k = 1) at 8-entry buffers, scheduler bounded at 9 cycles, AXI response time bounded at 28, and a cover task for each harness | every task passes | `make formal` |
+| mutants | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived (deliberate test bugs on copies of the RTL) | at most two waived | `make mutants` |
+| `make ci JOBS=2`, held to two cores of a loaded 8-core machine, revision b3a08d4 | 88 minutes without the mutants, about 95 with them (per target in `doc/verification.rst`, Whole run) | at most 90 minutes | `make ci` |
 
-The `make pnr` and `make synth` figures were taken on the landed RTL (revision 5d55afe for the layout, dbc1676 for
-synthesis, both with the RTL of this revision), the layout from a clean start that took 24 minutes with 8 jobs. An
-earlier run on the revision before the last refresh and staging changes gave the same verdicts (setup +420.9 ps at
-WC, hold +11.8 ps at BC, 2,788 hold buffers).
+## Lane repair and training sequencer
+
+The lane sequencer (`thb_lane_top`, file list `rtl/thb_lane.f`) is a block of its own that shares only the RAM and
+synchronizer wrappers and the APB conventions with the controller. One instance serves one HBM2 stack of up to eight
+channels through the stack's IEEE 1500 wrapper serial port and one test and training port per channel on the PHY.
+It finds broken lanes by an interconnect test in both directions, repairs them by soft repair onto the spare lanes
+and tests again, runs an armed hard repair as a separate command, and trains the per-lane read and write delays by
+sweeps, keeping the taps in force when a sweep is aborted or times out. Every opcode, the WIR layout and the length
+of each data register are registers that software loads. The specification is `doc/lane_interface.rst`, the
+architecture `doc/lane_architecture.rst`, the review of the plan `doc/lane_design_review.rst` and the test plan
+`doc/lane_verification.rst`. Software sees the registers through `include/thb_lane_regs.h`. Build parameters are
+`NUM_CHANNELS` (1 to 8), `MAX_WDR_BITS` (192 to 2,048), `TAP_WIDTH` (4 to 8) and `LANE_MAP`.
+
+The block is under development. Its RTL is complete and runs in CI through `make lint`, `make test` and
+`make formal`, while its coverage, mutants and layout are not closed yet.
+
+| figure | measured | target | make target |
+| --- | --- | --- | --- |
+| lane tests, channels 1, 2 and 8 and the parameter ends | 39 of 40 runs pass, 1 listed below | every run passes | `make lane-test` |
+| WRCK cycles of each command against the step timing of the specification | within 1.5% (8-channel flow 97,761 against 97,801) | within 5% | `make lane-test` |
+| longest at-speed check with a refresh let in | 216 cycles, T_check 96 plus tRFC 120 | T_check plus the refresh | `make lane-test` |
+| scan port rules and exact shift length, proved on the scan engine | k-induction, k = 12 | pass | `make formal` (`lane_scan_prove`) |
+| no hard repair without the arm key of the write before the command | k-induction, depth 5 | pass | `make formal` (`lane_arm_prove`) |
+| synthesis: cells, area, registers, setup slack with an ideal clock and with the layout estimate | 32,936 cells, 9,450 um2, 6,247 registers, 16 register-file macros, +151 ps and +5 ps | 0 | `make lane-synth` |
 
 ## Known issues
 
 Each line is a failing check, a missed target, a weakness found by a probe or a step not yet run, with its reason.
 
-- Static timing at 425 MHz is not met on the landed RTL (`make synth`): the worst setup slack of the unbuffered
-  netlist is -124 ps on 343 endpoints, in the reorder buffer's pick, the scheduler's write-queue chain pointers and the
-  refresh unit's bank block, and the layout estimate meets the clock with 32 ps to spare against a goal of 235 ps.
-  The timing engine, rebuilt from registered legality bits, has +172 ps. The best figures of this revision were
-  0 failing endpoints, a worst slack of +27 ps and an estimate of +220 ps, on the RTL before the ACT hold of an
-  urgent per-bank refresh and the staging rule in a bank's refresh wait were added. Two rounds of fixes were made,
-  and static slack moves by 70 to 100 ps between synthesis runs of nearly the same RTL.
-- Formal (`make formal`): the timing table is bounded at 7 cycles in CI; without a time limit it reached 9 of the
-  10 cycles that the longest rule at formal size needs, in 37 minutes, and its induction step did not decide, so
-  it is not proved by induction. The scheduler proof is bounded at depth 9. Two front-end tasks use 4-entry
-  buffers in place of 8, because filling 8-entry queues does not finish within the limit. The response-time task
-  (`fe_bound`) covers one burst of each direction at depth 28, and the task with a younger read
-  (`fe_bound_order`, depth 30) runs outside CI. The 7 cycles that the read response bound of the specification
-  allows for younger beats already queued are argued, not proved. The refresh-debt proof holds one formal-size set
-  of timings.
+Controller:
+
+- Static timing at 425 MHz is not met by the unbuffered netlist (`make pnr`, synthesis step): the worst setup slack
+  is -150 ps on 41 endpoints, in the refresh unit's sum of the close time (three adds and two compares of timing
+  registers in one cycle) and the scheduler's precharge flags, and the layout estimate is -49 ps against a goal of
+  +235 ps. The routed layout meets the clock with +505 ps at the slow corner. Two rounds of fixes were made in
+  earlier revisions, where the best figures were 0 failing endpoints and an estimate of +220 ps, and static slack
+  moves by 70 to 100 ps between synthesis runs of nearly the same RTL.
+- Formal (`make formal`): the scheduler proof is bounded at 9 cycles. Its k-induction with the queue invariants
+  (`sched_prove`, k = 4) did not decide within 600 s with bitwuzla, 25 minutes with yices, or 16 minutes at k = 3,
+  so it runs outside CI, and the scheduler harness does not check bank ownership by the oldest aged request. The
+  refresh proof with every timing register free (`refresh_prove_free`, k = 23) did not decide within its 1,200 s
+  limit (base case at step 16 of 23), so the default refresh proof holds the reference timings with tRFCSB free,
+  and other timing sets rest on simulation. The timing proof holds the timing registers from reset, so a change of
+  them is checked only in simulation. The front-end proof covers runs of up to eight read and three write bursts of
+  one or two beats with zero data, and its response-time task covers one burst of each direction at depth 28. The
+  7 cycles that the read response bound allows for younger beats already queued are argued, not proved.
 - A per-bank refresh goes to the free bank used most recently, not least recently as first planned, because a
-  sequential stream opens next the bank it used least recently. Least-recently-used order gave 84% to 86% write
-  streaming, most-recently-used 96.7% (`make test`, `test_write_streaming`). `doc/architecture.rst` states the rule.
-- The rule that the last refreshed bank sits out the first pick of a new round does not cover a round that picks
-  b, c and then b again at its boundary. The second REFSB to b can then wait up to tRFCSB, which the urgency bound
-  U does not contain. With the reference tRFCSB it stays within U. With tRFCSB near 600 slots the debt could pass
-  POSTPONE. No test builds this case yet.
+  sequential stream opens next the bank it used least recently. `doc/architecture.rst` states the rule.
+- The per-bank round keeps a bank inside its tRFCSB out of the REFSB pick, which needs the register rule
+  tRFCSB + 2 <= (NUM_BANKS - 1) x the shortest refresh interval. The registers do not enforce the rule.
 - The all-bank streaming figures of reads and writes hold no REF, because the refreshes pulled in after init cover
   the window. `test_write_streaming` also reports a later window that holds four REFs per pseudo-channel (89.7%).
-- The 2:1 read and write mix reaches 75.9% (`make test`, `test_mixed_stream`), held back by the read and write
+- The 2:1 read and write mix reaches 75.6% (`make test`, `test_mixed_stream`), held back by the read and write
   turnarounds of the scheduler. It is a reported figure.
 - The write staging holds twelve lines per pseudo-channel (about 14,000 flops), and each scheduler keeps a
-  QUEUE_DEPTH x QUEUE_DEPTH order matrix. The registered legality of the timing engine added about 4,000 flops,
-  about half of them ok bits that could come from compare bits shared by all banks.
-- `test_review_stress` sends no read to a line that a pending read already holds, because the testbench's order
-  monitor charges a forwarded read with the commands of a younger read of the same line. The stress test checks
-  the response-time bound of every response, not the age-cap bound L.
-- `test_review_stress` with seed 8 and QUEUE_DEPTH = 64 fails its age-cap check (`make test`: 28 requests past L,
-  the worst by 196 cycles). The testbench takes a read's entry cycle as 2 cycles after its AR handshake, but under
-  this load read lines wait for reorder-buffer slots. In a copy of the run that logged the scheduler's entry cycles,
-  597 of 1,679 read lines entered later than that estimate, by up to 850 cycles, and with the logged entry cycles all
-  3,259 requests met L, with 30 cycles to spare at worst. The specification (Selection order) gives the limits on a
-  read's entry cycle. An estimate taken from the upper limit, from the AR and R handshakes alone, also met L on every
-  request in that copy, and the testbench does not use it yet.
+  QUEUE_DEPTH x QUEUE_DEPTH order matrix. The registered legality of the timing engine added about 4,000 flops.
+- `test_review_stress` bounds each read's entry cycle by the reorder-buffer limits of the specification, so a real
+  age-cap miss shorter than the width of that interval (up to 439 cycles on one seed) cannot be seen from the ports.
+  It takes a write's entry cycle as 1 cycle after its W handshake while the write queue has room, because the
+  specification gives no upper limit on it.
 - The fairness and order checks of the testbench read the candidate and legality signals between units, because
   "offered" is not visible at the ports. In the gate-level run the offer monitor gets empty nets, so the fairness
   check does nothing there. The packer assertion `a_act_ahead_of_pre` checks slot 0 only.
 - The write term of the age-cap bound L for twelve staging holders is derived in the specification by an argument
-  on the selection rules. `test_dr26_staging_holders` meets it, and no proof covers it.
-- `test_pre_ref_one_cycle` and `test_act_pre_col_one_cycle` report how many such cycles they made, and only
-  `make coverage` fails when their cover points are missed. Since the refresh changes, `test_pre_ref_one_cycle`
-  makes a single cycle with a PRE and a REF (11 before), so that cover point rests on one event.
+  on the selection rules, and no proof covers it.
+- `test_pre_ref_one_cycle` makes a single cycle with a PRE and a REF, so that cover point rests on one event.
 - Mutant m34 is waived (APB setup decode, equivalent only under the protocol). The rows proved equivalent are
-  proved at the default parameters, and assertions are not part of those proofs.
-- `make ci JOBS=2` on two cores was measured whole at 71 minutes only on the RTL before the scheduler split and the
-  retimed engine, with other work loading the machine. On the reworked RTL its targets were run one by one on two
-  cores (about 41 minutes without mutants, which ran on four cores), and no whole two-core run of the landed RTL
-  finished before it landed.
-- Coverage leaves out the high-end build, whose C++ compile alone took over 15 minutes, so that end runs in
-  `make lint` and `make test` only. One cover point is waived (`dv/coverage/cover_waivers.txt`): two refreshes in
-  one cycle, which the refresh manager never offers. Nine RTL lines and 67 branches are not reached, and the
-  cases they stand for have not been worked out.
+  proved at the default parameters, and assertions are not part of those proofs. The mutant table was not re-run
+  on the release RTL, whose listed lines are unchanged.
+- One cover point is waived: two refreshes in one cycle, which the refresh manager never offers. 34 RTL branches are
+  not reached, each with its reason in `doc/verification.rst`. One of them, the saturation of the self-refresh
+  idle count, needs 39 ms of idle time and is proved by the refresh proof instead.
+- `make ci JOBS=2` held to two cores took 88 minutes without the mutants and about 95 with them, over the 90
+  minutes of the requirements. It was measured on a machine loaded by other work, on revision b3a08d4, before the
+  lane sequencer's tests and proofs joined CI (see `doc/verification.rst`, Whole run). No run on an idle 2-core
+  machine has been made. The simulator builds every top-level run on its own, which is the largest share of
+  `make test`.
+
+Lane sequencer:
+
+- `lane_faulty_spare` fails: GROUP_RESULT.NO_SPARE stays 0 for a group whose spare fails together with a data lane,
+  while the lane interface specification defines the field as set when the spare has failed.
+- `make lane-pnr` does not close: the router leaves 1,025 spacing faults at the M4 pin edges of the register-file
+  macros, so the routed slack, the routed equivalence and the routed reset check have not been run. The synthesized
+  netlist is equal to the RTL, and `lane_command_after_reset` and the reset check from X pass on it.
+- Lane coverage (`make lane-coverage`) has not been measured, because its Verilator build did not finish within
+  the time it was given, and the testbench has not been run in Verilator since its PHY handshake assertions moved
+  into a module per channel. It is not part of `make coverage`.
+- Lane mutants (`make lane-mutants`): 30 rows are drawn and 6 were run. m01 and m03 survive (a test that reads
+  LANE_RESULT after a flow and a flow with TRAIN_CFG.ONCE are missing), and m05 and m06 keep the testbench running
+  until its time limit. They are not part of `make mutants`.
+- The rule that no hard-repair WIR or program scan happens outside an armed hard repair, a HARD_READ step or a flow
+  is checked in simulation only. A raw scan may load any opcode, the hard-repair one included, without the key, as
+  the specification allows.
+- EYE_MIN stays set when the repair-once option later repairs the lane, and TRAIN_CFG.ONCE has no test.
+- The specification leaves open whether a group that fails its re-test also sets UNREPAIRABLE, whether the results
+  of a step cut short by a watchdog are written, whether CHAN_MASK bits of absent channels are writable, and the
+  range of MIN_EYE.
