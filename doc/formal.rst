@@ -705,8 +705,9 @@ Limitations
 The refresh proof in CI (``refresh_prove``) holds the timings at the reference
 set and leaves tRFCSB, the limits within their reference range and the TEMP
 codes free. ``refresh_prove_free``, with every timing register free within
-the rules, has not been run on the final harness, so the debt limit and the
-round at other timings rest on simulation.
+the rules, was run once on the release harness alone and did not decide within
+its 1,200 s limit (the base case had reached step 16 of 23), so the debt limit
+and the round at other timings rest on simulation.
 
 The refresh proof draws the timings that set U and the close wait from 2 or 3
 slots and holds ``TEMP_RATE``, so a fault that shows only with longer close
