@@ -314,7 +314,7 @@ the lane tests have not yet been run in Verilator with the new checker.
 Coverage
 --------
 
-``make lane-coverage`` (also run by ``make coverage``) builds the lane bench in
+``make lane-coverage`` (outside CI until its build is seen to finish in time) builds the lane bench in
 Verilator with line and branch coverage and runs the passing lane tests of the
 default build listed in ``dv/coverage/lane_tests.txt``. Only the lane RTL and
 the wrappers it shares are measured (the bench and the macro models are left
@@ -334,7 +334,7 @@ files, 15 in control logic and 15 in data. The table was committed before any
 run. Each unit's rows run against one test, given in
 ``dv/mutants/lane_tests.txt``, and the equivalence, waiver and survivor lists
 of the table are ``dv/mutants/lane_*.txt``. ``make lane-mutants`` runs them,
-and ``make mutants`` runs them after the controller's. The rows fall on the
+and ``make mutants`` leaves them out until every row has been run once. The rows fall on the
 register file (11), flow control (9), the interconnect test (3), the scan
 engine, the scan buffer and the lane results (2 each) and the repair engine
 (1). Row m02 turned ``<=`` into ``<`` in a state assignment, which does not
