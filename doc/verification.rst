@@ -415,15 +415,14 @@ test        1,985 s   120 runs, 118 passed, 1 known issue, 1 failed (a stress ru
 coverage    981 s     builds 767 s, runs 214 s, one cover point missed (a REFSB of PC1
                       in slot 1, since added to the coverage list)
 formal      1,408 s   9 tasks, the two refresh tasks of that revision undecided
-mutants     see note  30 rows
+mutants     1,211 s   30 rows, 23 killed, 6 proved equivalent, 1 waived
 ==========  ========  ==============================================================
 
-Without the mutants the run took 5,261 s (88 minutes). The mutants took 582 s
-on 4 cores in an earlier revision, so the whole run under this load is about 95
-minutes, over the 90 minutes of the requirements. On the release revision the
-refresh tasks take 225 s and 71 s alone (``refresh_prove`` and ``refresh_cover``)
-in place of the 885 s they held here, the lane tests add 40 runs (138 s with 6
-jobs) and the lane proofs about 10 s. No whole run on an idle 2-core machine has
+The whole run took 6,472 s (108 minutes), over the 90 minutes of the
+requirements. On the release revision the refresh tasks take 225 s and 71 s
+alone (``refresh_prove`` and ``refresh_cover``) in place of the 885 s they held
+here, the lane tests add 40 runs (138 s with 6 jobs) and the lane proofs about
+10 s. No whole run on an idle 2-core machine has
 been made.
 
 Results

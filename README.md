@@ -104,12 +104,12 @@ figures come from one `make pnr` on the same revision, started from a clean buil
 | router DRC violations, unrouted nets, slew, capacitance and fanout violations | 0, 0, 0, 0 and 0 | 0 | `make pnr` |
 | routed netlist against the RTL, equivalence checker | equal | equal | `make pnr` |
 | `test_smoke_rw` on the synthesized netlist, control outputs known after reset from X (synthesized and routed), a netlist with its resets cut caught | passed, passed, passed, caught | pass | `make pnr` |
-| RTL line and branch coverage, merged over the default and low-end builds | 100% of lines (1,049 of 1,049), 96.4% of branches (1,220 of 1,266) | 90% | `make coverage` |
+| RTL line and branch coverage, merged over the default and low-end builds, landed revision | 100% of lines (1,051 of 1,051), 96.5% of branches (1,224 of 1,268) | 90% | `make coverage` |
 | the same, high-end build | 99.9% of lines (839 of 840), 96.1% of branches (969 of 1,008) | 90% | `make coverage-high` |
-| test-plan cover points | 240 of 242 hit, 1 waived, 1 missed on revision b3a08d4 (a REFSB of PC1 in slot 1, reached since by `test_target_streaming` in the coverage list) | every point hit or waived | `make coverage` |
+| test-plan cover points, landed revision | 241 of 242 hit, 1 waived | every point hit or waived | `make coverage` |
 | formal proofs of the controller | timing rules and tFAW by k-induction (k = 1), refresh debt and per-bank round by k-induction (k = 16, reference timings with tRFCSB free), at most once, own ID and order of the front end by k-induction (k = 1) at 8-entry buffers, scheduler bounded at 9 cycles, AXI response time bounded at 28, and a cover task for each harness | every task passes | `make formal` |
-| mutants | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived (deliberate test bugs on copies of the RTL) | at most two waived | `make mutants` |
-| `make ci JOBS=2`, held to two cores of a loaded 8-core machine, revision b3a08d4 | 88 minutes without the mutants, about 95 with them (per target in `doc/verification.rst`, Whole run) | at most 90 minutes | `make ci` |
+| mutants, revision b3a08d4 | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived (deliberate test bugs on copies of the RTL) | at most two waived | `make mutants` |
+| `make ci JOBS=2`, held to two cores of a loaded 8-core machine, revision b3a08d4 | 108 minutes (per target in `doc/verification.rst`, Whole run) | at most 90 minutes | `make ci` |
 
 ## Lane repair and training sequencer
 
@@ -178,13 +178,11 @@ Controller:
   on the selection rules, and no proof covers it.
 - `test_pre_ref_one_cycle` makes a single cycle with a PRE and a REF, so that cover point rests on one event.
 - Mutant m34 is waived (APB setup decode, equivalent only under the protocol). The rows proved equivalent are
-  proved at the default parameters, and assertions are not part of those proofs. The mutant table was not re-run
-  on the release RTL, whose listed lines are unchanged.
+  proved at the default parameters, and assertions are not part of those proofs.
 - One cover point is waived: two refreshes in one cycle, which the refresh manager never offers. 34 RTL branches are
   not reached, each with its reason in `doc/verification.rst`. One of them, the saturation of the self-refresh
   idle count, needs 39 ms of idle time and is proved by the refresh proof instead.
-- `make ci JOBS=2` held to two cores took 88 minutes without the mutants and about 95 with them, over the 90
-  minutes of the requirements. It was measured on a machine loaded by other work, on revision b3a08d4, before the
+- `make ci JOBS=2` held to two cores took 108 minutes, over the 90 minutes of the requirements. It was measured on a machine loaded by other work, on revision b3a08d4, before the
   lane sequencer's tests and proofs joined CI (see `doc/verification.rst`, Whole run). No run on an idle 2-core
   machine has been made. The simulator builds every top-level run on its own, which is the largest share of
   `make test`.
