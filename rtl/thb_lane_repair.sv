@@ -275,11 +275,17 @@ module thb_lane_repair
                 err.unrepairable <= 1'b1;
               end else if (spare_fail_q[group]) begin
                 groups[op_channel][group].outcome <= OUTCOME_CLEAN;
-                groups[op_channel][group].no_spare <= 1'b1;
-                err.no_spare <= 1'b1;
               end else begin
                 groups[op_channel][group].outcome   <= OUTCOME_CLEAN;
                 groups[op_channel][group].candidate <= fail_place_q[group];
+              end
+
+              // failed spare, whatever the outcome
+              if (spare_fail_q[group]) begin
+                groups[op_channel][group].no_spare <= 1'b1;
+                if (!has_code[group]) begin
+                  err.no_spare <= 1'b1;
+                end
               end
             end
           end
@@ -503,6 +509,14 @@ module thb_lane_repair
       scan_req.valid && !scan_rsp.ready |=> scan_req.valid && $stable(
       scan_req
   ));
+
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_spare_check
+    spare_failure_recorded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state == STATE_CLASSIFY && spare_fail_q[group]
+        && (op_q != REPAIR_CLASSIFY_TRAIN || !has_code[group])
+        |=> groups[op_channel][group].no_spare);
+  end
 
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) step_req.start |-> state == STATE_IDLE);
