@@ -193,6 +193,8 @@ lane_fault_per_group                        one stuck or open lane in every grou
 lane_two_faults_in_group                    unrepairable group, ``UNREPAIRABLE``, failed training
 lane_faulty_spare                           a spare that fails alone (``NO_SPARE``) and one that fails with a
                                             data lane (unrepairable)
+lane_spare_with_data_lane                   the only faulty group has its spare and one data lane broken,
+                                            unrepairable with ``NO_SPARE`` in ``GROUP_RESULT`` and the causes
 lane_shorts_across_groups                   a short between two byte groups (both repaired) and one between
                                             a group and an ungrouped lane
 lane_fault_after_remap                      the spare wire breaks once the group is remapped, repair failed,
@@ -255,23 +257,10 @@ The tests take these readings:
 Results
 -------
 
-``make lane-test JOBS=1`` ran the 40 lines of ``dv/lane/tests.txt`` in 635 s
-on one core of a loaded machine: 39 passed and one failed, a known issue. The
-sum of the run times is the figure that counts against the CI budget, so two
-free cores take about half of it.
+``dv/run_tests.sh dv/lane/tests.txt`` with 3 jobs, as ``make lane-test`` runs
+it, ran the 41 lines in 526 s on a loaded machine, and every run passed.
 
-=====================================  =======================================================
-run                                    result
-=====================================  =======================================================
-lane_faulty_spare                      fails: a group whose spare (RRED) is open and whose R0
-                                       is stuck at 1 reads ``GROUP_RESULT`` 0x0002_0002
-                                       (unrepairable, two failing lanes, ``NO_SPARE`` 0); the
-                                       reference expects ``NO_SPARE`` 1, because the spare
-                                       failed. Listed in ``dv/known_issues.txt``
-every other run                        passes
-=====================================  =======================================================
-
-WRCK cycles of whole commands against the reference model, from the same run
+WRCK cycles of whole commands against the reference model, from an earlier run
 (a command must be within 5%):
 
 =====================================  ==============  ==============

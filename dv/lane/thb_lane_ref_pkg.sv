@@ -173,11 +173,11 @@ package thb_lane_ref_pkg;
           result.candidate = failing_place[group];
         end else if (failing[group] == 1 && !code_held) begin
           result.outcome = 0;
-          causes[channel][4] = 1;
         end else begin
           result.outcome = 2;
           causes[channel][2] = 1;
         end
+        if (!code_held && spare_failed[group]) causes[channel][4] = 1;
         groups[channel][group] = result;
       end
     endfunction

@@ -162,6 +162,14 @@ task automatic test_faulty_spare();
   expect_cause(0, E_UNREPAIRABLE);
 endtask
 
+task automatic test_spare_with_data_lane();
+  set_fault(0, spare_lane(0), FAULT_OPEN);
+  set_fault(0, data_lane(0, 1), FAULT_STUCK0);
+  flow (8'h01);
+  expect_cause(0, E_NO_SPARE);
+  expect_cause(0, E_UNREPAIRABLE);
+endtask
+
 task automatic test_shorts_across_groups();
   add_short(0, data_lane(byte_group(0), 1), data_lane(byte_group(1), 3));
   if (first_ungrouped() >= 0) add_short(NC - 1, data_lane(0, 0), first_ungrouped());
@@ -751,6 +759,7 @@ task automatic run_test(string name, output bit known);
     "lane_fault_per_group": test_fault_per_group();
     "lane_two_faults_in_group": test_two_faults();
     "lane_faulty_spare": test_faulty_spare();
+    "lane_spare_with_data_lane": test_spare_with_data_lane();
     "lane_shorts_across_groups": test_shorts_across_groups();
     "lane_fault_after_remap": test_fault_after_remap();
     "lane_narrow_and_missing_eyes": test_eyes();

@@ -129,7 +129,7 @@ The block is under development. Its RTL is complete and runs in CI through `make
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
-| lane tests, channels 1, 2 and 8 and the parameter ends | 40 of 40 runs pass | every run passes | `make lane-test` |
+| lane tests, channels 1, 2 and 8 and the parameter ends | 41 of 41 runs pass | every run passes | `make lane-test` |
 | WRCK cycles of each command against the step timing of the specification | within 1.5% (8-channel flow 97,761 against 97,801) | within 5% | `make lane-test` |
 | longest at-speed check with a refresh let in | 216 cycles, T_check 96 plus tRFC 120 | T_check plus the refresh | `make lane-test` |
 | scan port rules and exact shift length, proved on the scan engine | k-induction, k = 12 | pass | `make formal` (`lane_scan_prove`) |
@@ -189,10 +189,6 @@ Controller:
 
 Lane sequencer:
 
-- The testbench's reference model sets the NO_SPARE cause only for a group whose spare is its only failing lane,
-  while the RTL, as the specification defines the cause, also sets it when the spare of a group with no code in
-  force fails together with other lanes. The listed tests do not reach the difference. A flow with only the spare
-  and one data lane of group 0 broken reads ERR_CAUSE 0x014 against the model's 0x004.
 - `make lane-pnr` does not close: the router leaves 1,025 spacing faults at the M4 pin edges of the register-file
   macros, so the routed slack, the routed equivalence and the routed reset check have not been run. The synthesized
   netlist is equal to the RTL, and `lane_command_after_reset` and the reset check from X pass on it.
