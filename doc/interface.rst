@@ -236,8 +236,7 @@ mode every byte is written, and the DM bits carry the check bits of the two
 codewords in the slot word, as given in `ECC`_.
 
 A read or write of a line touches only the atoms that hold bytes of the beat.
-Write atoms with no strobe set are not written. A read returns zero in the
-bytes of any atom it did not read.
+Write atoms with no strobe set are not written.
 
 PHY interface
 -------------
@@ -395,6 +394,9 @@ SRE                             SRX                                 tCKE
 SRX                             any command                         tXS
 ==============================  ==================================  ==============================
 
+No rule binds a PDE after a REF or REFSB, and the refresh completes in
+power-down.
+
 An RDA or WRA precharges its bank in slot P, the earliest slot in which the
 ACT, RD and WR rules above would allow a PRE to that bank if the RDA were a RD
 and the WRA a WR. With A the slot of the ACT that opened the bank, R the slot
@@ -461,15 +463,21 @@ for the current TEMP code. The shift is left by 2 for a rate of 0.25 and by 1
 for 0.5, right by 1 for 2 and by 2 for 4, and there is none for 1. In per-bank mode the interval is further
 shifted right by log2(NUM_BANKS), and each command is a REFSB instead of a REF.
 
-Each pseudo-channel has an interval counter that advances by 2 every cycle.
-When it reaches or passes the current interval, the debt rises by 1 and the
-counter restarts at 0. A change of the TEMP code or of ``TEMP_RATE`` takes effect
-at once, so the running counter is compared with the new interval, and the debt
-is kept. Each REF or REFSB lowers the debt by 1. The counters and the debt start
-at zero when ``STATUS.INIT_DONE`` is set and are held while ``CTRL.REF_EN`` is 0. The
-debt limits hold while ``CTRL.REF_EN`` stays 1. Clearing it also drops a
-refresh in progress, so software that clears it takes over the refresh
-obligation until it is set again.
+Each pseudo-channel has an interval counter. The counters and the debts are 0
+in the first cycle in which ``STATUS.INIT_DONE`` reads 1 (cycle i), and each
+counter advances by 2 every cycle. A rise of the debt by 1 shows in
+``STATUS.DEBT`` from the cycle in which the counter reaches or passes the
+interval in force in the cycle before, and the counter is 0 in that cycle.
+With an unchanged interval of I slots, the k-th rise shows from cycle
+i + k x ceil(I/2). A TEMP code is in force from the cycle after it appears on
+``temp``, and a ``TEMP_RATE`` value from the second cycle after the cycle in
+which its write completes. A write that completes two cycles before a rise
+would show therefore does not change that rise. After a change of the interval
+the running counter is compared with the new interval, and the debt is kept.
+Each REF or REFSB lowers the debt by 1. The counters and the debts are held
+while ``CTRL.REF_EN`` is 0. The debt limits hold while ``CTRL.REF_EN`` stays 1.
+Clearing it also drops a refresh in progress, so software that clears it takes
+over the refresh obligation until it is set again.
 
 The controller issues a refresh while the debt is positive and the banks it
 refreshes are free. A bank is free when its pseudo-channel holds no request to
@@ -565,9 +573,12 @@ Power-down and self-refresh
 ---------------------------
 
 The channel is idle when no AXI request is outstanding and no command or data
-transfer is in flight. With ``CTRL.PD_EN`` set, the channel enters power-down
-(PDE) after ``PD_IDLE`` consecutive idle cycles in which neither debt is
-positive. It leaves power-down (PDX) when a request arrives or a debt becomes
+transfer is in flight. Refresh commands do not end idleness. With
+``CTRL.PD_EN`` set, the channel enters power-down (PDE) after ``PD_IDLE``
+consecutive idle cycles. The count of these cycles also restarts in every
+cycle in which a debt is positive or a refresh is in progress.
+
+The channel leaves power-down (PDX) when a request arrives or a debt becomes
 positive. The interval counters are watched directly, so the PDX is offered in
 the first cycle of a positive debt. A PDE that has not issued is withdrawn for
 the same reasons, and a PDE that issues in the cycle a debt rises is followed
@@ -583,25 +594,24 @@ abandons the entry, and a PREA that has not issued is withdrawn. The entry is
 tried again once the channel is idle. An SRE that has not issued when a debt
 becomes positive is withdrawn, and the refreshes are issued before it is
 offered again. An SRE carried in the cycle in which a debt rises stands,
-because the device refreshes itself and both debts restart at zero on SRX. An
-SRE that has not issued when a request arrives, when ``SR_REQ`` is cleared
-after it caused the entry, or when ``cattrip`` rises, is withdrawn as well. The
-channel then stays active, or after ``cattrip`` shuts down as given in
-`Catastrophic temperature`_. It leaves self-refresh (SRX) when a request
-arrives, or when ``SR_REQ`` is cleared if ``SR_REQ`` caused the entry. While in
-self-refresh the counters are held, and on SRX both debts and both counters
-restart at zero. If power-down is active when self-refresh is due, the channel
-leaves power-down first.
+because the device refreshes itself. An SRE that has not issued when a request
+arrives, when ``SR_REQ`` is cleared after it caused the entry, or when
+``cattrip`` rises, is withdrawn as well. The channel then stays active, or
+after ``cattrip`` shuts down as given in `Catastrophic temperature`_. It
+leaves self-refresh (SRX) when a request arrives, or when ``SR_REQ`` is cleared
+if ``SR_REQ`` caused the entry. If power-down is active when self-refresh is
+due, the channel leaves power-down first.
 
 For this rule a read arrives with its AR handshake and a write with its first W
 handshake. The SRE can still appear on ``phy_req`` up to the second cycle after
 the AR handshake of a read or the first cycle after the W handshake of a write,
-and none appears later while the request is outstanding. The SRE's wait is the
-time from the cycle after the last PREA, REF or REFSB of the entry appears on
-``phy_req`` to the cycle in which the SRE would appear. A lone request whose
-handshake falls in the SRE's wait, with neither debt positive from the
-handshake until its column command, meets these bounds, counted as in
-`Performance targets`_:
+and none appears later while the request is outstanding. It can also appear up
+to the second cycle after a ``CTRL`` write that clears ``SR_REQ``, and is then
+followed by the SRX. The SRE's wait is the time from the cycle after the last
+PREA, REF or REFSB of the entry appears on ``phy_req`` to the cycle in which
+the SRE would appear. A lone request whose handshake falls in the SRE's wait,
+with neither debt positive from the handshake until its column command, meets
+these bounds, counted as in `Performance targets`_:
 
 =====================================  ====================================  ====================================
 request                                SRE withdrawn                         SRE on ``phy_req``
@@ -616,10 +626,17 @@ per-bank mode) with it at 1. S is tCKE + tXS. With the reference timing set and
 refresh disabled the bounds are 30, 24 and 40 cycles when the SRE is withdrawn,
 and 180, 174 and 190 cycles when it appears.
 
-``STATUS.POWER`` shows the new state from the cycle after the PDE or SRE
-appears on ``phy_req``, and returns to active in the cycle after the PDX or SRX
-appears. Requests that arrive in either
-state are accepted and wait for the exit.
+Both debts and both interval counters are 0 from the cycle after the SRE
+appears on ``phy_req`` until the SRX, so ``STATUS.DEBT`` reads 0 in
+self-refresh.
+
+Clearing ``PD_EN`` or ``SR_EN`` withdraws no entry that has begun. The PDE, or
+the close and the SRE of a self-refresh entry, still follows.
+
+``STATUS.POWER`` shows the new state from the cycle in which the PDE or SRE
+appears on ``phy_req``, and returns to active in the cycle in which the PDX or
+SRX appears. Requests that arrive in either state are accepted and wait for
+the exit.
 
 Catastrophic temperature
 ------------------------
@@ -638,10 +655,15 @@ commands of any kind and sets ``STATUS.SHUT_DONE``. If the channel is in
 power-down or self-refresh with accepted requests pending, it exits to drain
 them. If it is in self-refresh with nothing pending, it stays there and sets
 ``SHUT_DONE`` without issuing a command. If it is in power-down with nothing
-pending, it exits, closes the banks and stops. If ``cattrip`` rises before
-init is done, the init sequence stops where it is and ``INIT_DONE`` stays 0.
-An init command is carried on ``phy_req`` at the latest in the cycle after the
-first cycle with ``cattrip`` high, and none follows.
+pending, it exits, closes the banks and stops.
+
+If ``cattrip`` rises two or more cycles before the last init command would
+appear on ``phy_req``, the init sequence stops where it is. An init command is
+then carried on ``phy_req`` at the latest in the cycle after the first cycle
+with ``cattrip`` high, and none follows. ``INIT_DONE`` stays 0, and
+``SHUT_DONE`` is set from the second cycle after ``cattrip`` rises without any
+command. If ``cattrip`` rises later, the init completes (``INIT_DONE`` reads 1
+from the cycle of its last command), and the shutdown proceeds as after init.
 
 Initialization
 --------------
@@ -651,9 +673,13 @@ with SLVERR. Software programs the registers and writes ``CTRL`` with
 ``ENABLE`` and ``INIT`` set. The init sequence then runs these steps:
 
 #. Hold ``dram_rst_n`` low for ``INIT_RESET`` cycles after the ``CTRL`` write,
-   then release it.
+   then release it. With w the cycle in which the write completes (its second
+   access cycle), ``dram_rst_n`` is first high in cycle w + ``INIT_RESET`` + 2,
+   or w + 3 for an ``INIT_RESET`` of 0.
 #. Wait until ``phy_ready`` is 1 and then for ``INIT_DELAY`` more cycles.
-#. Raise ``cke``.
+#. Raise ``cke``. Let r be the first cycle, from the one before ``dram_rst_n``
+   rises, in which ``phy_ready`` is 1. ``cke`` is first high in cycle
+   r + ``INIT_DELAY`` + 2, or r + 3 for an ``INIT_DELAY`` of 0.
 #. Issue PREA to PC0 and then PREA to PC1, the first no earlier than tXP slots
    after the first cycle with ``cke`` high.
 #. Issue an MRS for each mode register whose ``MR_EN`` bit is set, in
@@ -965,7 +991,8 @@ refresh against traffic                              at urgency, new ACTs and ne
 TEMP change while refreshes are postponed            new interval from the next cycle, debt kept, limits still hold
 CATTRIP against requests in flight                   accepted requests complete, the window of `Catastrophic
                                                      temperature`_ decides for the two cycles at the edge
-live register write against traffic                  used from the cycle after the write, by queued requests too
+live register write against traffic                  used from the cycle after the write, by queued requests too,
+                                                     except ``TEMP_RATE`` (see `Refresh`_)
 locked register write while enabled                  ignored, PSLVERR
 ``REF_EN`` cleared                                   no refresh issues from the second cycle after the write
 interrupt event in the cycle of its W1C write        the bit stays set
@@ -1123,7 +1150,10 @@ Interrupts
 ``INT_STATUS`` and ``INT_ENABLE`` share one bit layout, which is the layout of
 ``thb_irq_t``. A status bit is set by its event whether or not it is enabled,
 and is cleared by writing 1 to it. An event in the same cycle as the clearing
-write keeps the bit set. The ``irq`` output is a register that is set in the
+write keeps the bit set. For this rule a parity report is an event in the cycle
+after its input is high, read data with no read outstanding is an event two
+cycles after it arrives, and CATTRIP is an event in the cycle in which
+``cattrip`` rises. The ``irq`` output is a register that is set in the
 cycle after any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``, and
 cleared in the cycle after no such bit remains.
 
@@ -1296,6 +1326,9 @@ Counting follows these rules:
   ``UE_COUNT``. A corrected codeword there is corrected silently. An atom with
   any uncorrectable codeword adds 1 to ``RMW_UE_COUNT`` and logs its highest
   uncorrectable codeword.
+* ``PHY_ERR`` counts 1 for each cycle and pseudo-channel in which ``rdata``
+  carries valid data that belongs to no outstanding read. An atom that
+  straddles two cycles therefore counts 2.
 * A parity input that is high counts once per cycle per pseudo-channel. The
   first capture is taken in the first cycle with any report, with kind
   priority CA over WD over RD. ``PAR_STAMP`` counts ``clk`` cycles from the
@@ -1318,9 +1351,9 @@ streaming utilization       INCR reads of sequential lines over both pseudo-    
                             pseudo-channels over 2 x the slots of a window of
                             at least 4 tREFI after the first read data
 random-read rate            single-atom reads (32 bytes) to random addresses,     at least 95% of
-                            adaptive paging, refresh off, 64 reads outstanding.   2 x min(1/tRRD, 4/tFAW) per slot
-                            ACTs per slot over a window of at least 10,000        (0.38 for the reference set)
-                            slots
+                            each read with its own AXI ID, adaptive paging,       2 x min(1/tRRD, 4/tFAW) per slot
+                            refresh off, 64 reads outstanding. ACTs per slot      (0.38 for the reference set)
+                            over a window of at least 10,000 slots
 earliest-slot ACT           activate-bound patterns (tRRD-bound and               no ACT late
                             tFAW-bound). An ACT is late when an earlier slot
                             existed in which the rules allowed it, given the

@@ -268,7 +268,7 @@ CONFIG.CHANNELS     3:0     NUM_CHANNELS
 CONFIG.TAP_WIDTH    7:4     TAP_WIDTH
 CONFIG.MAP          8       LANE_MAP, 1 for MAP_TEST
 CONFIG.WDR_BITS     27:16   MAX_WDR_BITS
-CMD.CMD             3:0     command written (table below); reads the last accepted command
+CMD.CMD             3:0     command written (table below), read back as given below
 CMD.STEP            6:4     step of a ``STEP`` command
 CMD.CHANNEL         10:8    channel of a ``STEP`` or ``HARD_REPAIR`` command
 STATUS.BUSY         0       a command or the RAM initialization runs
@@ -299,8 +299,9 @@ TRAIN_CFG.STEP      7:0     tap step of a sweep, 1 to 255
 TRAIN_CFG.MIN_EYE   16:8    minimum eye length in taps
 TRAIN_CFG.ONCE      24      repair lanes that fail training and train again, once
 CHECK_COUNT         15:0    bursts of one at-speed check, 1 to 65535
-ACK_WDOG            19:0    cycles of ``clk`` allowed for ``drive_ack`` and ``sample_ack``
-CHECK_WDOG          23:0    cycles of ``clk`` allowed for ``check_ack``
+ACK_WDOG            19:0    cycles of ``clk`` allowed for ``drive_ack`` and ``sample_ack``,
+                            1 to 2^20 - 1
+CHECK_WDOG          23:0    cycles of ``clk`` allowed for ``check_ack``, 1 to 2^24 - 1
 RAW_OPC             31:0    opcode of a raw scan
 RAW_CTRL.LEN        11:0    WDR length of a raw scan, 1 to MAX_WDR_BITS
 RAW_CTRL.CAPTURE    16      raw scan captures
@@ -313,6 +314,12 @@ GROUP_SEL.GROUP     12:8    repair group of the group window
 LANE_SEL.CHANNEL    2:0     channel of the lane window
 LANE_SEL.LANE       15:8    lane number of the lane window
 ==================  ======  ====================================================================
+
+``CMD.CMD`` reads the last command written without ``PSLVERR``, apart from an
+``ABORT`` written while ``BUSY`` is 0. An ``ABORT`` written during ``INIT``
+therefore reads back as 6. In a ``FLOW``, ``STATUS.CHANNEL`` shows the first
+channel of ``CHAN_MASK`` from the third cycle after the ``CMD`` write, and its
+value before that is not defined.
 
 The arm key is 0x4852_4B59, written to ``ARM``. ``STATUS.ARMED`` is set by that
 write and cleared by every other APB write, so a ``HARD_REPAIR`` command is
@@ -332,9 +339,12 @@ CODE                       7:4     code in force (soft if not 0, else hard), as 
 HARD                       11:8    code read from the hard-repair register
 SOFT                       15:12   soft code scanned by the block
 FAIL_COUNT                 17:16   failing lanes in the last test, 2 for two or more
-NO_SPARE                   20      the spare is used by a hard repair or has failed
+NO_SPARE                   20      the spare is used by a hard repair or has failed since the
+                                   last ``HARD_READ`` of the channel
 CANDIDATE                  27:24   candidate code of the last test (Repair)
 =========================  ======  ===========================================================
+
+A group at or above the number of groups of the lane map reads zero.
 
 A ``LANE_SEL`` write while idle reads the lane's entry from the lane results
 RAM into ``LANE_RESULT0`` to ``LANE_RESULT2``, which hold it until the next
@@ -397,10 +407,10 @@ Every step and every command that scans ends with a WIR op loading
 ``OPC_BYPASS`` into the WIR, so the device's pins are never left under a
 boundary instruction. A full flow runs, for each channel of ``CHAN_MASK``:
 HARD_READ, ICT, SOFT_REPAIR when the test found a repairable group, then
-TRAIN_READ and TRAIN_WRITE. With ``TRAIN_CFG.ONCE`` set, lanes that fail training
-in a group that holds no code are then repaired as below, and SOFT_REPAIR,
-TRAIN_READ and TRAIN_WRITE run once more. A watchdog ends the channel's flow
-and the next channel follows.
+TRAIN_READ and TRAIN_WRITE. With ``TRAIN_CFG.ONCE`` set, the groups are then
+classed again as given in Repair, and SOFT_REPAIR, TRAIN_READ and TRAIN_WRITE
+run once more only when a group is then repairable. A watchdog ends the
+channel's flow and the next channel follows.
 
 The raw scan uses the scan buffer as loaded through ``SCAN_DATA`` and leaves the
 WIR holding ``RAW_OPC``, so software can follow it with another raw scan of the
@@ -569,8 +579,12 @@ WDR op of ``LEN_REPAIR`` bits with update, every group's soft code at its
 offset), drives the new codes in force to ``remap`` and runs the interconnect
 test again. A repaired group with a lane that still fails is marked repair
 failed. Groups with a hard code are never changed. An unrepairable group is
-never remapped. With ``TRAIN_CFG.ONCE``, a lane that failed training counts as a
-failing lane for a group with no code in force.
+never remapped.
+
+With ``TRAIN_CFG.ONCE``, every group that holds no code is classed again by the
+table after the training steps of a flow, with a lane that failed training
+counted as a failing lane. This sets ``GROUP_RESULT`` and the causes as a test
+does.
 
 ``HARD_REPAIR`` of a channel first reads the hard-repair register. The groups to
 program are those whose soft code is not 0. It is refused (``HR_REFUSED``) when

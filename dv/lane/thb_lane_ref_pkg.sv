@@ -117,7 +117,7 @@ package thb_lane_ref_pkg;
       for (int group = 0; group < num_groups(); group++) begin
         groups[channel][group].hard_codes = int'(hard_codes[channel][group]);
         groups[channel][group].soft_codes = 0;
-        if (hard_codes[channel][group] != 0) groups[channel][group].no_spare = 1;
+        groups[channel][group].no_spare   = hard_codes[channel][group] != 0;
       end
     endfunction
 
@@ -158,7 +158,8 @@ package thb_lane_ref_pkg;
         code_held = codes[group] != 0;
         result.fail_count = (failing[group] > 2) ? 2 : failing[group];
         result.candidate = 0;
-        result.no_spare = hard_codes[channel][group] != 0 || spare_failed[group];
+        // a failed spare stays marked until the next HARD_READ
+        result.no_spare = result.no_spare || hard_codes[channel][group] != 0 || spare_failed[group];
         if (repaired_now[group]) begin
           result.outcome = (failing[group] == 0) ? 1 : 3;
           if (failing[group] != 0) begin

@@ -341,17 +341,16 @@ package tb_rules_pkg;
           after(slot, any_last_wr, timing.wl + 2 + timing.twr, text, "WR to SRE (WL + 2 + tWR)");
           power = PWR_SELF_REF;
           last_sre = slot;
+          for (int p = 0; p < NUM_PC; p++) begin
+            debt[p] = 0;
+            interval_count[p] = 0;
+          end
         end
         ROW_SRX: begin
           rule(power == PWR_SELF_REF, slot, text, "SRX outside self-refresh");
           after(slot, last_sre, timing.tcke, text, "SRE to SRX (tCKE)");
           power = PWR_ACTIVE;
           last_srx = slot;
-          for (int p = 0; p < NUM_PC; p++) begin
-            debt[p] = 0;
-            interval_count[p] = 0;
-            over_limit[p] = 1'b0;
-          end
         end
         default: ;
       endcase

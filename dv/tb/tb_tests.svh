@@ -1251,10 +1251,11 @@ task test_parity_reports();
   expect_register(REG_CE_COUNT, 32'd0, "CE_COUNT without ECC");
   expect_register(REG_UE_COUNT, 32'd0, "UE_COUNT without ECC");
 
+  // one cycle of stray data on PC1 counts once
   stray_read_pulse = 2'b10;
   repeat (10) @(posedge vif.clk);
   reg_read(REG_PHY_ERR, value);
-  expect_true(value[15:0] != 0 && value[17:16] == 2'b10, $sformatf(
+  expect_true(value[15:0] == 1 && value[17:16] == 2'b10, $sformatf(
               "PHY_ERR %h after stray data", value));
   reg_read(REG_INT_STATUS, value);
   expect_true(value[IRQ_PHY_ERR], $sformatf("INT_STATUS %h after stray data", value));
