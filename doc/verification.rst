@@ -390,11 +390,11 @@ Whole run
 
 ``make ci`` runs ``lint``, ``elab``, ``test``, ``coverage``, ``formal`` and
 ``mutants`` in that order, each with ``JOBS`` jobs at a time, and ``.ci/run``
-calls it. Every target counts what it ran and fails on a listed run, build,
-task or row that gives no result. The time limits that bound a run are 900 s
-for a test or a mutant row, 1,800 s for a coverage run and the limit of each
-formal task, which the formal verification manual gives under Harnesses and
-modes.
+calls it. A whole run aims at half an hour. Every target counts what it ran
+and fails on a listed run, build, task or row that gives no result. The time
+limits that bound a run are 900 s for a test or a mutant row, 1,800 s for a
+coverage run and the limit of each formal task, which the formal verification
+manual gives under Harnesses and modes.
 
 The table gives one run of ``make -k ci JOBS=2`` on a clean clone of revision
 b3a08d4, held to 2 cores of an 8-core machine (``taskset -c 0,1``), with an empty
@@ -418,12 +418,11 @@ formal      1,408 s   9 tasks, the two refresh tasks of that revision undecided
 mutants     1,211 s   30 rows, 23 killed, 6 proved equivalent, 1 waived
 ==========  ========  ==============================================================
 
-The whole run took 6,472 s (108 minutes), over the 90 minutes of the
-requirements. On the release revision the refresh tasks take 225 s and 71 s
-alone (``refresh_prove`` and ``refresh_cover``) in place of the 885 s they held
-here, the lane tests add 40 runs (138 s with 6 jobs) and the lane proofs about
-10 s. No whole run on an idle 2-core machine has
-been made.
+The whole run took 6,472 s (108 minutes), which misses the half-hour aim. On
+the release revision the refresh tasks take 225 s and 71 s alone
+(``refresh_prove`` and ``refresh_cover``) in place of the 885 s they held here,
+the lane tests add 40 runs (138 s with 6 jobs) and the lane proofs about 10 s.
+No whole run on an idle 2-core machine has been made.
 
 Results
 -------

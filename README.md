@@ -109,7 +109,7 @@ figures come from one `make pnr` on the same revision, started from a clean buil
 | test-plan cover points, landed revision | 241 of 242 hit, 1 waived | every point hit or waived | `make coverage` |
 | formal proofs of the controller | timing rules and tFAW by k-induction (k = 1), refresh debt and per-bank round by k-induction (k = 16, reference timings with tRFCSB free), at most once, own ID and order of the front end by k-induction (k = 1) at 8-entry buffers, scheduler bounded at 9 cycles, AXI response time bounded at 28, and a cover task for each harness | every task passes | `make formal` |
 | mutants, revision b3a08d4 | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived (deliberate test bugs on copies of the RTL) | at most two waived | `make mutants` |
-| `make ci JOBS=2`, held to two cores of a loaded 8-core machine, revision b3a08d4 | 108 minutes (per target in `doc/verification.rst`, Whole run) | at most 90 minutes | `make ci` |
+| `make -k ci JOBS=2`, held to two cores of a loaded 8-core machine, revision b3a08d4 | 108 minutes (per target in `doc/verification.rst`, Whole run) | half an hour | `make ci` |
 
 ## Lane repair and training sequencer
 
@@ -182,10 +182,10 @@ Controller:
 - One cover point is waived: two refreshes in one cycle, which the refresh manager never offers. 34 RTL branches are
   not reached, each with its reason in `doc/verification.rst`. One of them, the saturation of the self-refresh
   idle count, needs 39 ms of idle time and is proved by the refresh proof instead.
-- `make ci JOBS=2` held to two cores took 108 minutes, over the 90 minutes of the requirements. It was measured on a machine loaded by other work, on revision b3a08d4, before the
-  lane sequencer's tests and proofs joined CI (see `doc/verification.rst`, Whole run). No run on an idle 2-core
-  machine has been made. The simulator builds every top-level run on its own, which is the largest share of
-  `make test`.
+- `make -k ci JOBS=2`, held to two cores of a loaded 8-core machine, took 108 minutes on revision b3a08d4 and
+  misses the half-hour aim of CI. The run was made before the lane sequencer's tests and proofs joined CI (see
+  `doc/verification.rst`, Whole run), and no run on an idle 2-core machine has been made. The simulator builds
+  every top-level run on its own, which is the largest share of `make test`.
 
 Lane sequencer:
 
