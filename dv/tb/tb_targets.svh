@@ -300,6 +300,9 @@ task run_test(string name);
     "test_dr31_refsb_round": test_dr31_refsb_round();
     "test_timing_lowered_in_wait": test_timing_lowered_in_wait();
     "test_cattrip_at_init_prea": test_cattrip_at_init_prea();
+    "test_ref_stop_candidate": test_ref_stop_candidate();
+    "test_shutdown_close_last": test_shutdown_close_last();
+    "test_sre_short_interval": test_sre_short_interval();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");
