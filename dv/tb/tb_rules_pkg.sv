@@ -16,6 +16,16 @@ package tb_rules_pkg;
     longint legal_slots[$];
   } tb_act_need_t;
 
+  // a late ACT and the earlier slot in which the rules allowed it
+  typedef struct {
+    int pc;
+    int bank;
+    int row;
+    longint slot;
+    longint legal_slot;
+    longint from_slot;
+  } tb_late_act_t;
+
   typedef struct {
     longint slot;
     thb_row_cmd_e cmd;
@@ -95,6 +105,7 @@ package tb_rules_pkg;
     tb_row_event_t history[$];
     longint unsigned measured_acts;
     longint unsigned late_acts;
+    tb_late_act_t late_log[$];
 
     function new();
       reset_all();
@@ -148,6 +159,7 @@ package tb_rules_pkg;
       refresh_running = 1'b0;
       needs.delete();
       history.delete();
+      late_log.delete();
       commands_seen = 0;
       col_commands  = 0;
     endfunction
@@ -490,6 +502,11 @@ package tb_rules_pkg;
         temp_prev = temp;
         return;
       end
+      // after an SRX the counters stay at zero until tXS has passed
+      if (slot + longint'(NUM_SLOTS) - 1 < last_srx + timing.txs) begin
+        temp_prev = temp;
+        return;
+      end
       for (int pc = 0; pc < NUM_PC; pc++) begin
         interval_count[pc] += 2;
         if (interval_count[pc] >= interval_slots(temp_prev)) begin
@@ -536,10 +553,13 @@ package tb_rules_pkg;
       foreach (needs[i]) begin
         if (needs[i].pc == pc && needs[i].bank == bank && needs[i].row == row) begin
           bit late;
+          tb_late_act_t late_entry;
           late = 1'b0;
           foreach (needs[i].legal_slots[k]) begin
             if (needs[i].legal_slots[k] < slot && fits_at(pc, needs[i].legal_slots[k], slot)) begin
               late = 1'b1;
+              late_entry = '{pc, bank, row, slot, needs[i].legal_slots[k], needs[i].from_slot};
+              late_log.push_back(late_entry);
               if (late_acts < 10)
                 $display(
                     "late ACT: PC%0d bank %0d row %0d issued in slot %0d, legal in slot %0d",
