@@ -27,6 +27,7 @@ package tb_env_pkg;
     `include "tb_tests_bounds.svh"
     `include "tb_tests_refresh_sched.svh"
     `include "tb_tests_limits.svh"
+    `include "tb_tests_issue.svh"
   endclass
 
   tb_env env = new();

@@ -300,6 +300,9 @@ task run_test(string name);
     "test_dr31_refsb_round": test_dr31_refsb_round();
     "test_timing_lowered_in_wait": test_timing_lowered_in_wait();
     "test_cattrip_at_init_prea": test_cattrip_at_init_prea();
+    "test_act_back_to_back": test_act_back_to_back();
+    "test_refresh_exit_debt_self_refresh": test_refresh_exit_debt_self_refresh();
+    "test_refresh_exit_debt_power_down": test_refresh_exit_debt_power_down();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");
