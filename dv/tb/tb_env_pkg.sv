@@ -28,6 +28,7 @@ package tb_env_pkg;
     `include "tb_tests_refresh_sched.svh"
     `include "tb_tests_limits.svh"
     `include "tb_tests_refresh_stop.svh"
+    `include "tb_tests_exits.svh"
   endclass
 
   tb_env env = new();

@@ -303,6 +303,9 @@ task run_test(string name);
     "test_ref_stop_candidate": test_ref_stop_candidate();
     "test_shutdown_close_last": test_shutdown_close_last();
     "test_sre_short_interval": test_sre_short_interval();
+    "test_act_back_to_back": test_act_back_to_back();
+    "test_refresh_exit_debt_self_refresh": test_refresh_exit_debt_self_refresh();
+    "test_refresh_exit_debt_power_down": test_refresh_exit_debt_power_down();
     default: begin
       $display("unknown test %s", name);
       $fatal(1, "TEST FAILED");
