@@ -391,7 +391,6 @@ module thb_sched
       .mode_write          (mode_write),
       .queues_empty        ((rd_count == '0) && (wr_count == '0)),
       .rd_insert           (rd_insert),
-      .wr_insert           (wr_insert),
       .rd_pred_valid       (rd_pred_valid),
       .rd_alloc            (rd_alloc),
       .rd_bank             (rd_bank),

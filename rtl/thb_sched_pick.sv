@@ -16,7 +16,6 @@ module thb_sched_pick
     input  logic                                        mode_write,
     input  logic                                        queues_empty,
     input  logic                                        rd_insert,
-    input  logic                                        wr_insert,
     input  logic                                        rd_pred_valid,
     input  logic          [             QW-1:0]         rd_alloc,
     input  logic          [             BW-1:0]         rd_bank,
@@ -124,7 +123,7 @@ module thb_sched_pick
   row_t             act_q;
   row_t             pre_q;
   logic             pre_fresh_q;
-  logic             inserted_last_q;
+  logic             pick_stale_q;
   logic             last_valid_q;
   logic             last_write_q;
   logic    [QW-1:0] last_index_q;
@@ -286,6 +285,8 @@ module thb_sched_pick
   row_t act_d;
   logic act_withdraw;
   logic act_blocked;
+  logic act_free;
+  logic act_straight;
 
   always_comb begin
     act_pick.valid = rdq_act_any | wrq_act_any;
@@ -294,24 +295,29 @@ module thb_sched_pick
     act_pick.row = wrq_act_any ? wrq_act_row : rdq_act_row;
   end
 
-  // a read may also go straight to a free activate register when the pick has nothing to offer
-  // and nothing came in last cycle, since the pick cannot see that entry yet
-  assign act_shortcut = rd_insert & ~rd_pred_valid & ~mode_write & ~inserted_last_q
+  // A read may also go straight to a free activate register when the pick has nothing to offer.
+  // The pick sees a read two cycles after its insertion and one cycle after read mode begins, so a
+  // read queued in the last cycle or a last cycle in write mode holds the shortcut off. A read
+  // that went into the register itself does not, and neither does a write, which cannot count for
+  // an ACT in read mode before it holds a staging register.
+  assign act_shortcut = rd_insert & ~rd_pred_valid & ~mode_write & ~pick_stale_q
       & ~act_pick.valid & ~aged_bank[rd_bank] & ~(act_q.valid & act_q.bank == rd_bank);
 
   assign act_blocked = act_q.yields & aged_bank[act_q.bank];
   assign act_withdraw = act_q.valid & ~act_issue
       & (bank_open[act_q.bank] | ref_block[act_q.bank] | ~act_soon[act_q.bank] | act_blocked);
+  assign act_free = ~act_q.valid | act_issue | act_withdraw;
+  assign act_straight = act_free & bypass_act;
 
   always_comb begin
     act_d = act_q;
-    if ((!act_q.valid || act_issue || act_withdraw) && bypass_act) begin
+    if (act_straight) begin
       act_d.valid = 1'b1;
       act_d.yields = 1'b1;
       act_d.bank = rd_bank;
       act_d.row = rd_row;
     end
-    if ((!act_q.valid || act_issue || act_withdraw) && !bypass_act) act_d = act_pick;
+    if (act_free && !bypass_act) act_d = act_pick;
   end
 
   // precharge pick
@@ -355,7 +361,7 @@ module thb_sched_pick
       act_q <= '0;
       pre_q <= '0;
       pre_fresh_q <= 1'b0;
-      inserted_last_q <= 1'b0;
+      pick_stale_q <= 1'b0;
       last_valid_q <= 1'b0;
       last_write_q <= 1'b0;
       last_index_q <= '0;
@@ -367,7 +373,7 @@ module thb_sched_pick
       act_q <= act_d;
       pre_q <= pre_d;
       pre_fresh_q <= bypass_pre & (~pre_q.valid | pre_issue | pre_withdraw);
-      inserted_last_q <= rd_insert | wr_insert;
+      pick_stale_q <= (rd_insert & ~act_straight) | mode_write;
       last_valid_q <= col_fire;
       last_write_q <= col_q.write;
       last_index_q <= col_q.index;
@@ -456,6 +462,11 @@ module thb_sched_pick
         && act_soon[act_q.bank] && !act_blocked |=> act_q == $past(
       act_q
   ));
+
+  // the shortcut never passes a read that the pick cannot see yet
+  shortcut_after_seen_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mode_write || (rd_insert && !act_straight)) ##1 act_free |-> !act_shortcut);
 
   precharge_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
