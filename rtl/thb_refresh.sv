@@ -37,78 +37,80 @@ module thb_refresh
   localparam int unsigned NUM_REQ = 1 + NUM_PC;
   localparam int unsigned REQ_WIDTH = $clog2(NUM_REQ);
 
-  logic                                                  cattrip_seen;
-  logic                                                  shutdown;
-  thb_rate_e                                             rate;
-  logic         [INTERVAL_WIDTH-1:0]                     scaled;
-  logic         [INTERVAL_WIDTH-1:0]                     interval;
-  logic signed  [    DEBT_WIDTH-1:0]                     limit;
-  logic signed  [    DEBT_WIDTH-1:0]                     pull_in;
-  logic                                                  run;
-  logic                                                  clear;
-  logic                                                  all_idle;
-  logic         [   READY_WIDTH-1:0]                     write_recovery;
-  logic         [   READY_WIDTH-1:0]                     column_close;
-  logic         [   READY_WIDTH-1:0]                     close_slots;
-  logic         [   READY_WIDTH-1:0]                     ready_after_close;
-  logic         [   READY_WIDTH-1:0]                     ready_after_settle;
+  logic                                                   cattrip_seen;
+  logic                                                   shutdown;
+  thb_rate_e                                              rate;
+  logic          [INTERVAL_WIDTH-1:0]                     scaled;
+  logic          [INTERVAL_WIDTH-1:0]                     interval;
+  logic signed   [    DEBT_WIDTH-1:0]                     limit;
+  logic signed   [    DEBT_WIDTH-1:0]                     pull_in;
+  logic                                                   run;
+  logic                                                   clear;
+  logic                                                   all_idle;
+  logic          [   READY_WIDTH-1:0]                     write_recovery;
+  logic          [   READY_WIDTH-1:0]                     column_close;
+  logic          [   READY_WIDTH-1:0]                     close_slots;
+  logic          [   READY_WIDTH-1:0]                     ready_after_close;
+  logic          [   READY_WIDTH-1:0]                     ready_after_settle;
 
-  logic                                                  power_valid;
-  thb_row_cmd_e                                          power_cmd;
-  logic                                                  power_pc;
-  logic         [       NUM_REQ-1:0]                     issued;
-  logic         [     REQ_WIDTH-1:0]                     owner;
-  logic         [     REQ_WIDTH-1:0]                     pick;
-  logic                                                  load;
-  thb_row_cmd_e                                          next_cmd;
-  logic                                                  next_pc;
-  logic         [MAX_BANK_WIDTH-1:0]                     next_bank;
-  logic         [       NUM_REQ-1:0]                     offer;
-  logic                                                  switch_unit;
-  logic                                                  drop_unit;
-  logic                                                  drop_power;
-  logic                                                  any_urgent;
-  logic         [        NUM_PC-1:0]                     continuing;
-  logic         [        NUM_PC-1:0]                     unit_next;
-  thb_row_cmd_e [        NUM_PC-1:0]                     unit_next_cmd;
-  logic         [        NUM_PC-1:0][MAX_BANK_WIDTH-1:0] unit_next_bank;
-  logic         [        NUM_PC-1:0]                     unit_request;
-  logic         [        NUM_PC-1:0]                     urgent_request;
-  logic         [        NUM_PC-1:0]                     unit_choice;
-  logic                                                  pick_valid;
-  logic                                                  last_pc;
+  thb_row_cand_t                                          cand;
+  logic                                                   power_valid;
+  thb_row_cmd_e                                           power_cmd;
+  logic                                                   power_pc;
+  logic          [       NUM_REQ-1:0]                     issued;
+  logic          [     REQ_WIDTH-1:0]                     owner;
+  logic          [     REQ_WIDTH-1:0]                     pick;
+  logic                                                   load;
+  thb_row_cmd_e                                           next_cmd;
+  logic                                                   next_pc;
+  logic          [MAX_BANK_WIDTH-1:0]                     next_bank;
+  logic          [       NUM_REQ-1:0]                     offer;
+  logic                                                   switch_unit;
+  logic                                                   drop_unit;
+  logic                                                   drop_power;
+  logic                                                   any_urgent;
+  logic          [        NUM_PC-1:0]                     continuing;
+  logic          [        NUM_PC-1:0]                     unit_next;
+  thb_row_cmd_e  [        NUM_PC-1:0]                     unit_next_cmd;
+  logic          [        NUM_PC-1:0][MAX_BANK_WIDTH-1:0] unit_next_bank;
+  logic          [        NUM_PC-1:0]                     unit_request;
+  logic          [        NUM_PC-1:0]                     urgent_request;
+  logic          [        NUM_PC-1:0]                     unit_choice;
+  logic                                                   pick_valid;
+  logic                                                   last_pc;
 
-  logic         [        NUM_PC-1:0]                     unit_busy;
-  logic         [        NUM_PC-1:0]                     unit_withdraw;
-  logic         [        NUM_PC-1:0]                     unit_want;
-  logic         [        NUM_PC-1:0]                     unit_due;
-  logic         [        NUM_PC-1:0]                     unit_due_next;
-  logic         [        NUM_PC-1:0]                     unit_urgent;
-  logic         [        NUM_PC-1:0][            NB-1:0] unit_block;
-  logic signed  [    DEBT_WIDTH-1:0]                     unit_debt          [NUM_PC];
+  logic          [        NUM_PC-1:0]                     unit_busy;
+  logic          [        NUM_PC-1:0]                     unit_withdraw;
+  logic          [        NUM_PC-1:0]                     unit_want;
+  logic          [        NUM_PC-1:0]                     unit_due;
+  logic          [        NUM_PC-1:0]                     unit_due_next;
+  logic          [        NUM_PC-1:0]                     unit_urgent;
+  logic          [        NUM_PC-1:0][            NB-1:0] unit_block;
+  logic signed   [    DEBT_WIDTH-1:0]                     unit_debt          [NUM_PC];
 
-  logic                                                  block_all;
-  logic                                                  allow_units;
-  logic                                                  flush;
-  logic                                                  clear_units;
-  logic                                                  freeze_units;
-  thb_power_e                                            power;
-  logic                                                  shutdown_done;
+  logic                                                   block_all;
+  logic                                                   allow_units;
+  logic                                                   flush;
+  logic                                                   clear_units;
+  logic                                                   freeze_units;
+  thb_power_e                                             power;
+  logic                                                   shutdown_done;
 
-  logic         [        NUM_PC-1:0]                     debt_ok;
-  logic         [        NUM_PC-1:0]                     ref_offered;
-  logic                                                  cand_waiting;
-  logic                                                  urgent_passed;
-  logic signed  [    DEBT_WIDTH-1:0]                     limit_prev;
-  logic         [        NUM_PC-1:0][            NB-1:0] block_prev;
-  logic         [        NUM_PC-1:0][            NB-1:0] held_prev;
-  logic         [        NUM_PC-1:0][            NB-1:0] open_prev;
-  logic         [            NB-1:0]                     refresh_banks;
-  logic         [        NUM_PC-1:0]                     debt_kept;
-  logic         [        NUM_PC-1:0]                     refresh_open;
-  logic         [        NUM_PC-1:0]                     opened_blocked;
-  logic         [        NUM_PC-1:0]                     requests_prev;
-  logic         [        NUM_PC-1:0]                     pull_in_issue;
+  logic          [        NUM_PC-1:0]                     debt_ok;
+  logic          [        NUM_PC-1:0]                     ref_offered;
+  logic                                                   cand_waiting;
+  logic                                                   urgent_passed;
+  logic signed   [    DEBT_WIDTH-1:0]                     limit_prev;
+  logic          [        NUM_PC-1:0][            NB-1:0] block_prev;
+  logic          [        NUM_PC-1:0][            NB-1:0] held_prev;
+  logic          [        NUM_PC-1:0][            NB-1:0] open_prev;
+  logic          [            NB-1:0]                     refresh_banks;
+  logic          [        NUM_PC-1:0]                     debt_kept;
+  logic          [        NUM_PC-1:0]                     refresh_open;
+  logic          [        NUM_PC-1:0]                     opened_blocked;
+  logic          [        NUM_PC-1:0]                     requests_prev;
+  logic          [        NUM_PC-1:0]                     pull_in_issue;
+  logic                                                   unit_refresh;
 
   // shutdown is sticky until reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -260,13 +262,12 @@ module thb_refresh
   // the candidate up to an urgent command of the other unit, so two urgent units take turns and
   // neither waits out the other's tRFC. Without an urgent unit, a unit whose PRE issues keeps the
   // candidate for its refresh. A power command that the power manager withdraws leaves the candidate at once.
-  assign switch_unit = maint_cand.valid && !maint_issue && owner != REQ_WIDTH'(REQ_POWER) &&
-      urgent_request[!maint_cand.pc];
-  assign drop_unit = maint_cand.valid && !maint_issue && owner != REQ_WIDTH'(REQ_POWER) &&
-      (!run || unit_withdraw[maint_cand.pc]);
-  assign drop_power = maint_cand.valid && !maint_issue && owner == REQ_WIDTH'(REQ_POWER) &&
-      !power_valid;
-  assign load = !maint_cand.valid || maint_issue || switch_unit || drop_unit || drop_power;
+  assign switch_unit = cand.valid && !maint_issue && owner != REQ_WIDTH'(REQ_POWER) &&
+      urgent_request[!cand.pc];
+  assign drop_unit = cand.valid && !maint_issue && owner != REQ_WIDTH'(REQ_POWER) &&
+      (!run || unit_withdraw[cand.pc]);
+  assign drop_power = cand.valid && !maint_issue && owner == REQ_WIDTH'(REQ_POWER) && !power_valid;
+  assign load = !cand.valid || maint_issue || switch_unit || drop_unit || drop_power;
   assign offer[REQ_POWER] = power_valid && !(maint_issue && owner == REQ_WIDTH'(REQ_POWER));
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_offer
@@ -320,22 +321,32 @@ module thb_refresh
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      maint_cand <= '0;
+      cand <= '0;
       owner <= '0;
       last_pc <= 1'b0;
     end else if (load) begin
-      maint_cand.valid <= pick_valid;
+      cand.valid <= pick_valid;
       if (pick_valid) begin
-        maint_cand.cmd <= next_cmd;
-        maint_cand.pc <= next_pc;
-        maint_cand.bank <= next_bank;
-        maint_cand.row <= '0;
+        cand.cmd <= next_cmd;
+        cand.pc <= next_pc;
+        cand.bank <= next_bank;
+        cand.row <= '0;
         owner <= pick;
         if (pick != REQ_WIDTH'(REQ_POWER)) begin
           last_pc <= next_pc;
         end
       end
     end
+  end
+
+  // The register reloads only at the end of the cycle in which REF_EN falls, so a unit's command
+  // is kept from issuing in that cycle by its valid bit. The gate reads flops alone, because the
+  // valid bit starts the issue path. Self-refresh and shutdown stop the units with no unit command
+  // here, since no unit is busy when an SRE issues and no unit offers one after the last PREA of a
+  // shutdown.
+  always_comb begin
+    maint_cand = cand;
+    maint_cand.valid = cand.valid && (rcfg.refresh.enable || owner == REQ_WIDTH'(REQ_POWER));
   end
 
   for (genvar index = 0; index < NUM_REQ; index++) begin : g_grant
@@ -376,31 +387,32 @@ module thb_refresh
 
   always_comb begin
     refresh_banks = '1;
-    if (maint_cand.cmd == ROW_REFSB) begin
-      refresh_banks = NB'(1) << maint_cand.bank;
+    if (cand.cmd == ROW_REFSB) begin
+      refresh_banks = NB'(1) << cand.bank;
     end
   end
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_helper
     assign debt_ok[pc] = unit_debt[pc] <= limit;
     assign debt_kept[pc] = debt_ok[pc] || limit != limit_prev;
-    assign ref_offered[pc] = maint_cand.valid && maint_cand.pc == 1'(pc) &&
-        maint_cand.cmd inside {ROW_REF, ROW_REFSB};
+    assign ref_offered[pc] = cand.valid && cand.pc == 1'(pc) &&
+        cand.cmd inside {ROW_REF, ROW_REFSB};
     assign refresh_open[pc] = ref_offered[pc] && (refresh_banks & bank_open[pc]) != '0;
     assign opened_blocked[pc] = (bank_open[pc] & ~open_prev[pc] & held_prev[pc]) != '0;
     assign pull_in_issue[pc] = issued[REQ_PC0+pc] && !unit_due[pc];
   end
 
-  assign cand_waiting = maint_cand.valid && !maint_issue && !switch_unit && !drop_unit &&
-      !drop_power;
-  assign urgent_passed = maint_cand.valid && owner != REQ_WIDTH'(REQ_POWER) &&
-      !unit_urgent[maint_cand.pc] && urgent_request != '0;
+  assign cand_waiting = cand.valid && !maint_issue && !switch_unit && !drop_unit && !drop_power;
+  assign urgent_passed = cand.valid && owner != REQ_WIDTH'(REQ_POWER) &&
+      !unit_urgent[cand.pc] && urgent_request != '0;
+  assign unit_refresh = maint_issue && owner != REQ_WIDTH'(REQ_POWER) &&
+      cand.cmd inside {ROW_REF, ROW_REFSB};
 
 `ifndef SYNTHESIS
   // the reset only disables these checks
   // verilator lint_off SYNCASYNCNET
   candidate_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_waiting |=> $stable(maint_cand));
+  assert property (@(posedge clk) disable iff (!rst_n) cand_waiting |=> $stable(cand));
 
   urgent_first :
   assert property (@(posedge clk) disable iff (!rst_n) urgent_passed |-> load);
@@ -429,8 +441,12 @@ module thb_refresh
 
   power_candidate_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-      maint_cand.valid && owner == REQ_WIDTH'(REQ_POWER) |->
-      maint_cand.cmd == power_cmd && maint_cand.pc == power_pc);
+      cand.valid && owner == REQ_WIDTH'(REQ_POWER) |->
+      cand.cmd == power_cmd && cand.pc == power_pc);
+
+  // run falls with REF_EN and at the end of the shutdown's close
+  no_refresh_once_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_refresh |-> run);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -497,7 +497,7 @@ module thb_refresh_pc
 
   request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      request_waiting |-> req_valid && {req_cmd, req_bank} == request_prev);
+      request_waiting && run |-> req_valid && {req_cmd, req_bank} == request_prev);
 
   block_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> block != '0);

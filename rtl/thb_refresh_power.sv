@@ -302,8 +302,8 @@ module thb_refresh_power
   assign block_all = block_all_q;
   // Refresh may start while a PDX or a self-refresh close waits in the candidate, so the power
   // command and the refresh settle overlap.
-  assign allow_units = state inside {PW_ACTIVE, PW_PDX, PW_CLOSE_WAIT, PW_CLOSE_SETTLE, PW_PREA0,
-      PW_PREA1, PW_FLUSH};
+  assign allow_units = state inside {PW_ACTIVE, PW_PDX, PW_FLUSH} || ((to_self_ref || any_urgent) &&
+      state inside {PW_CLOSE_WAIT, PW_CLOSE_SETTLE, PW_PREA0, PW_PREA1});
   assign flush = state == PW_FLUSH;
   assign clear_units = state inside {PW_SELF_REF, PW_SRX};
   assign freeze_units = state == PW_DONE;
