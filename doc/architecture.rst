@@ -419,6 +419,19 @@ the debt, both from flops, and feeds only the load of the candidate register.
 Due and urgent sequences are never dropped. The round of per-bank refreshes is
 cleared only while init is not done, so it runs on through self-refresh.
 
+When ``REF_EN`` is cleared, every unit returns to its idle state and the
+arbiter reloads the candidate register at the end of that cycle. A unit's
+command still in the register would issue in that cycle and reach ``phy_req``
+in the next, so the valid bit that goes to the timing engine is cleared while
+a unit owns the candidate and ``REF_EN`` is 0. The gate takes ``REF_EN`` and
+the owner straight from flops, so the candidate still reaches the timing
+engine through a single gate. The other ways refresh stops leave no unit
+command in the register. No unit is busy when an SRE issues. During the close
+of a shutdown a unit starts only when it is urgent, which keeps the urgency
+bound U. The urgency abandons the close, unless the last PREA issues in the
+same cycle, and the unit then stops before it offers a command. No refresh
+therefore follows the last PREA of a shutdown.
+
 A REFSB to a bank that had its own REFSB less than tRFCSB earlier waits for
 tRFCSB, which the urgency bound U does not contain, because its F term is
 tRREFD in per-bank mode. The pick therefore leaves out the bank of the last
@@ -486,6 +499,9 @@ act_hold_only_for_refsb        the ACT hold is high only while a per-bank unit
 act_hold_released              the ACT hold is low in the cycle after the REFSB
 act_held_for_refresh           no scheduler ACT issues while its pseudo-channel's
                                hold is high (top level)
+no_refresh_once_stopped        no REF or REFSB of a unit issues while the units
+                               are stopped (``REF_EN`` at 0, init not done,
+                               self-refresh or shutdown done)
 =============================  ====================================================
 
 The power manager (``thb_refresh_power``) withdraws a power command that has
@@ -615,7 +631,9 @@ While ``ref_block[p][b]`` is high, the scheduler offers no ACT and no first
 column command of a new line to bank b. The maintenance candidate is held until
 ``maint_issue``, with two exceptions: a waiting refresh command gives way to an
 urgent command of the other pseudo-channel, so that two urgent pseudo-channels
-take turns, and a running refresh is dropped when refresh is disabled. ``stat.shutdown`` tells the front end to refuse new requests.
+take turns, and a running refresh is dropped when refresh is disabled. Its
+command is not valid from the first cycle in which ``REF_EN`` is 0.
+``stat.shutdown`` tells the front end to refuse new requests.
 Power-state decisions use the idle outputs of the front end, schedulers and
 command path, and the REFSB choice uses ``bank_queued[p]`` of each scheduler
 (``bank_queued[p][b]`` is high while the scheduler of pseudo-channel p holds a
