@@ -64,6 +64,7 @@ package tb_rules_pkg;
     longint last_pdx;
     longint last_sre;
     longint last_srx;
+    longint last_paid;
     longint any_last_rd;
     longint any_last_wr;
     thb_power_e power;
@@ -146,6 +147,7 @@ package tb_rules_pkg;
       last_pdx = NEVER;
       last_sre = NEVER;
       last_srx = NEVER;
+      last_paid = NEVER;
       any_last_rd = NEVER;
       any_last_wr = NEVER;
       power = PWR_ACTIVE;
@@ -338,7 +340,7 @@ package tb_rules_pkg;
           last_pdx = slot;
         end
         ROW_SRE: begin
-          refresh_paid_up(slot, text);
+          sre_paid_up(slot, text);
           for (int p = 0; p < NUM_PC; p++) begin
             after(slot, last_ref[p], timing.trfc, text, $sformatf("REF to SRE (tRFC) of PC%0d", p));
             for (int b = 0; b < num_banks; b++) begin
@@ -476,6 +478,24 @@ package tb_rules_pkg;
            "entry with refresh debt %0d on PC%0d", debt[pc], pc));
     endfunction
 
+    // the debts may rise while the SRE waits for the last refresh or PREA of its entry, for at
+    // most max(E - 1, 4) slots after the entry found neither debt positive
+    function void sre_paid_up(longint slot, string text);
+      longint wait_slots;
+      if (!refresh_running || !refresh_enable) return;
+      wait_slots = refresh_per_bank ? timing.trfcsb : timing.trfc;
+      if (timing.trp > wait_slots) wait_slots = timing.trp;
+      wait_slots = (wait_slots - 1 > 4) ? wait_slots - 1 : 4;
+      for (int pc = 0; pc < NUM_PC; pc++)
+      rule(debt[pc] <= 0 || slot - last_paid <= wait_slots + 2, slot, text, $sformatf(
+           "entry with refresh debt %0d on PC%0d, %0d slots after no debt was positive, wait at most %0d",
+           debt[pc],
+           pc,
+           slot - last_paid,
+           wait_slots
+           ));
+    endfunction
+
     function void refresh_paid(int pc, longint slot, string text);
       refresh_commands[pc]++;
       rule(refresh_running, slot, text, "refresh before init done");
@@ -506,6 +526,7 @@ package tb_rules_pkg;
         temp_prev = temp;
         return;
       end
+      if (debt[0] <= 0 && debt[1] <= 0) last_paid = slot;
       for (int pc = 0; pc < NUM_PC; pc++) begin
         interval_count[pc] += 2;
         if (interval_count[pc] >= interval_slots(temp_prev)) begin

@@ -524,6 +524,8 @@ task test_power_down_abort();
   int in_rise_cycle;
   int idle_start;
   int interval;
+  int wake_cycles;
+  longint woke;
   longint unsigned wake;
   bit [31:0] status;
 
@@ -581,7 +583,8 @@ task test_power_down_abort();
   reg_read(REG_STATUS, status);
   expect_true(status[5:4] == 2'd1, $sformatf("STATUS.POWER %0d in power-down", status[5:4]));
 
-  // PD_IDLE places a pending PDE at chosen distances from a debt rise
+  // PD_IDLE places a pending PDE at chosen distances from the cycle in which a pseudo-channel
+  // wakes, tCKE + tXP + 8 slots ahead of a debt rise
   default_settings();
   pd_enable = 1'b1;
   pd_idle = 64;
@@ -591,6 +594,7 @@ task test_power_down_abort();
   row_events.delete();
   rise_cycles.delete();
   interval = interval_cycles();
+  wake_cycles = (timing.tcke + timing.txp + 8) / 2;
   while (rise_cycles.size() == 0) @(posedge vif.clk);
   rise  = longint'(rise_cycles[$]);
   delay = 0;
@@ -611,36 +615,39 @@ task test_power_down_abort();
   foreach (offsets[k]) begin
     int count;
     string what;
-    what  = $sformatf("debt rise at PDE %0d", -offsets[k]);
+    what  = $sformatf("wake at PDE %0d", -offsets[k]);
     count = rise_cycles.size();
     while (rise_cycles.size() == count) @(posedge vif.clk);
     rise = longint'(rise_cycles[$]);
-    reg_write(REG_PD_IDLE, 32'(interval + offsets[k] - idle_start));
+    reg_write(REG_PD_IDLE, 32'(interval + offsets[k] - idle_start - wake_cycles));
     while (rise_cycles.size() == count + 1) @(posedge vif.clk);
     rise = longint'(rise_cycles[$]);
+    woke = rise - wake_cycles;
     repeat (40) @(posedge vif.clk);
 
-    // PDE before the rise, in its cycle (one cycle either way for the checker's phase) or never
-    pde = first_row_event(ROW_PDE, rise - 30);
-    if (pde >= 0 && pde < rise + 30) begin
-      expect_true(pde <= rise + 1, $sformatf(
-                  "%s: PDE carried %0d cycles after PC0's debt rose", what, pde - rise));
+    // PDE before the wake, in its cycle (two cycles either way for the checker's phase and the
+    // rounding of L / 2) or never, and the PDX early enough that tXP has passed at the rise
+    pde = first_row_event(ROW_PDE, woke - 30);
+    if (pde >= 0 && pde < woke + 30) begin
+      expect_true(pde <= woke + 2, $sformatf(
+                  "%s: PDE carried %0d cycles after PC0 woke", what, pde - woke));
       pdx = first_row_event(ROW_PDX, pde);
-      expect_true(pdx >= 0 && pdx <= (pde > rise ? pde : rise) + (timing.tcke + 1) / 2 + 3,
-                  $sformatf(
-                  "%s: PDE in cycle %0d, debt rose in %0d, PDX in %0d", what, pde, rise, pdx));
-      if (pde >= rise - 1) in_rise_cycle++;
+      expect_true(pdx >= 0 && pdx <= (pde > woke ? pde : woke) + (timing.tcke + 1) / 2 + 3,
+                  $sformatf("%s: PDE in cycle %0d, woke in %0d, PDX in %0d", what, pde, woke, pdx));
+      expect_true(pdx >= 0 && 2 * pdx + timing.txp <= 2 * rise + 2, $sformatf(
+                  "%s: PDX in cycle %0d, tXP not passed at the rise in %0d", what, pdx, rise));
+      if (pde >= woke - 2) in_rise_cycle++;
       else exited++;
     end else withdrawn++;
     expect_true(first_row_event(ROW_REF, rise, 0) >= 0 && first_row_event(ROW_REF, rise, 1) >= 0, {
                 what, ": no refresh after the rise"});
-    $display("%s: PDE %s", what, (pde >= 0 && pde < rise + 30) ? $sformatf
-             ("%0d cycles from the rise", pde - rise) : "withdrawn");
+    $display("%s: PDE %s", what, (pde >= 0 && pde < woke + 30) ? $sformatf
+             ("%0d cycles from the wake", pde - woke) : "withdrawn");
   end
   expect_true(withdrawn > 0 && exited > 0, $sformatf(
               "sweep missed the rise: %0d PDEs before it, %0d withdrawn", exited, withdrawn));
-  $display("debt rises: %0d PDEs before, %0d in the rise cycle, %0d withdrawn", exited,
-           in_rise_cycle, withdrawn);
+  $display("wakes: %0d PDEs before, %0d in the wake cycle, %0d withdrawn", exited, in_rise_cycle,
+           withdrawn);
   record_rows = 1'b0;
   read_line(wake, 1);
   wait_idle(4000, "read after the sweep");
@@ -664,6 +671,8 @@ task test_self_refresh_abort();
   int exited;
   int in_close;
   int urgency_limit;
+  int sre_wait;
+  int in_wait;
   longint unsigned wake;
   bit [31:0] status;
 
@@ -727,6 +736,9 @@ task test_self_refresh_abort();
       timing.wl + 2 + timing.twr);
   if (timing.tras > bank_close) bank_close = timing.tras;
   urgency_limit = bank_close + timing.trp + timing.trfc + timing.tccd + 17;
+  sre_wait = (timing.trp > timing.trfc) ? timing.trp - 1 : timing.trfc - 1;
+  if (sre_wait < 4) sre_wait = 4;
+  in_wait = 0;
   sr_request = 1'b1;
   reg_write(REG_CTRL, ctrl_value(1'b1, 1'b0));
   wait_power(PWR_SELF_REF, 4000, "self-refresh entry");
@@ -775,18 +787,28 @@ task test_self_refresh_abort();
       continue;
     end
 
-    // both refreshes go out within U of the urgency and before the SRE
+    // A rise before the entry found neither debt positive is refreshed within U and before the
+    // SRE. A rise in the SRE's wait leaves the SRE standing, at most max(E - 1, 4) slots later.
     for (int pc = 0; pc < NUM_PC; pc++) begin
       refresh[pc] = first_row_event(ROW_REF, rise - 2, pc);
-      expect_true(refresh[pc] >= 0 && refresh[pc] < sre, $sformatf(
-                  "%s: no REF of PC%0d between the rise and the SRE", what, pc));
-      expect_true(2 * (refresh[pc] - rise) + 1 <= urgency_limit + 2, $sformatf(
-                  "%s: REF of PC%0d %0d slots after the rise, U is %0d",
-                  what,
-                  pc,
-                  2 * (refresh[pc] - rise) + 1,
-                  urgency_limit
-                  ));
+      if (refresh[pc] >= 0 && refresh[pc] < sre) begin
+        expect_true(2 * (refresh[pc] - rise) + 1 <= urgency_limit + 2, $sformatf(
+                    "%s: REF of PC%0d %0d slots after the rise, U is %0d",
+                    what,
+                    pc,
+                    2 * (refresh[pc] - rise) + 1,
+                    urgency_limit
+                    ));
+      end else begin
+        expect_true(2 * (sre - rise) <= sre_wait + 2, $sformatf(
+                    "%s: no REF of PC%0d before the SRE %0d slots after the rise, wait at most %0d",
+                    what,
+                    pc,
+                    2 * (sre - rise),
+                    sre_wait
+                    ));
+        if (pc == 0) in_wait++;
+      end
     end
     if (prea >= 0 && prea < rise && sre > rise) in_close++;
     $display("%s: PREA %0d, REF %s and %s, SRE %0d cycles from the rise", what, prea - rise,
@@ -794,7 +816,8 @@ task test_self_refresh_abort();
              refresh[1] < 0 ? "none" : $sformatf("%0d", refresh[1] - rise), sre - rise);
   end
   expect_true(in_close > 0, "no rise fell between the PREA and the SRE of an entry");
-  $display("urgent refresh in the close: %0d of %0d entries", in_close, offsets.size() - 1);
+  $display("urgent refresh in the close: %0d of %0d entries, rise in the SRE's wait: %0d",
+           in_close, offsets.size() - 1, in_wait);
   sr_request = 1'b0;
   reg_write(REG_CTRL, ctrl_value(1'b1, 1'b0));
   wait_power(PWR_ACTIVE, 4000, "self-refresh exit");
