@@ -6,7 +6,7 @@ module thb_refresh
     input  logic                                              clk,
     input  logic                                              rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // only the refresh, power, close, tRP, tRFCSB and tREFI fields are read here
+    // only the refresh, power, close, exit, tRP, tRFCSB and tREFI fields are read here
     input  thb_rcfg_t                                         rcfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                              init_done,
@@ -82,7 +82,7 @@ module thb_refresh
   logic         [        NUM_PC-1:0]                     unit_withdraw;
   logic         [        NUM_PC-1:0]                     unit_want;
   logic         [        NUM_PC-1:0]                     unit_due;
-  logic         [        NUM_PC-1:0]                     unit_due_next;
+  logic         [        NUM_PC-1:0]                     unit_wake;
   logic         [        NUM_PC-1:0]                     unit_urgent;
   logic         [        NUM_PC-1:0][            NB-1:0] unit_block;
   logic signed  [    DEBT_WIDTH-1:0]                     unit_debt          [NUM_PC];
@@ -91,6 +91,9 @@ module thb_refresh
   logic                                                  allow_units;
   logic                                                  flush;
   logic                                                  clear_units;
+  logic         [  TIMING_WIDTH+1:0]                     wake_lead;
+  logic                                                  xs_window;
+  logic                                                  pd_window;
   logic                                                  freeze_units;
   thb_power_e                                            power;
   logic                                                  shutdown_done;
@@ -207,6 +210,9 @@ module thb_refresh
         .pull_in           (pull_in),
         .tccd              (rcfg.timing.tccd),
         .trfcsb            (rcfg.timing.trfcsb),
+        .wake_lead         (wake_lead),
+        .xs_window         (xs_window),
+        .pd_window         (pd_window),
         .ready_after_close (ready_after_close),
         .ready_after_settle(ready_after_settle),
         .bank_open         (bank_open[pc]),
@@ -221,7 +227,7 @@ module thb_refresh
         .withdraw          (unit_withdraw[pc]),
         .want              (unit_want[pc]),
         .due               (unit_due[pc]),
-        .due_next          (unit_due_next[pc]),
+        .wake              (unit_wake[pc]),
         .urgent            (unit_urgent[pc]),
         .act_hold          (act_hold[pc]),
         .debt              (unit_debt[pc])
@@ -236,13 +242,16 @@ module thb_refresh
       .rst_n        (rst_n),
       .init_done    (init_done),
       .cfg          (rcfg.power),
+      .txp          (rcfg.timing.txp),
+      .tcke         (rcfg.timing.tcke),
+      .txs          (rcfg.timing.txs),
       .shutdown     (shutdown),
       .all_idle     (all_idle),
       .units_busy   (|unit_busy),
       .units_want   (|unit_want),
       .any_urgent   (any_urgent),
       .any_due      (|unit_due),
-      .any_due_next (|unit_due_next),
+      .any_wake     (|unit_wake),
       .req_valid    (power_valid),
       .req_cmd      (power_cmd),
       .req_pc       (power_pc),
@@ -251,6 +260,9 @@ module thb_refresh
       .allow_units  (allow_units),
       .flush        (flush),
       .clear_units  (clear_units),
+      .wake_lead    (wake_lead),
+      .xs_window    (xs_window),
+      .pd_window    (pd_window),
       .freeze_units (freeze_units),
       .power        (power),
       .shutdown_done(shutdown_done)

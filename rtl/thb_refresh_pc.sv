@@ -19,6 +19,9 @@ module thb_refresh_pc
     input  logic signed  [       DEBT_WIDTH-1:0] pull_in,
     input  logic         [     TIMING_WIDTH-1:0] tccd,
     input  logic         [LONG_TIMING_WIDTH-1:0] trfcsb,
+    input  logic         [     TIMING_WIDTH+1:0] wake_lead,
+    input  logic                                 xs_window,
+    input  logic                                 pd_window,
     input  logic         [      READY_WIDTH-1:0] ready_after_close,
     input  logic         [      READY_WIDTH-1:0] ready_after_settle,
     input  logic         [        NUM_BANKS-1:0] bank_open,
@@ -33,7 +36,7 @@ module thb_refresh_pc
     output logic                                 withdraw,
     output logic                                 want,
     output logic                                 due,
-    output logic                                 due_next,
+    output logic                                 wake,
     output logic                                 urgent,
     output logic                                 act_hold,
     output logic signed  [       DEBT_WIDTH-1:0] debt
@@ -62,6 +65,8 @@ module thb_refresh_pc
   logic                                                    tick;
   logic         [    INTERVAL_WIDTH-1:0]                   count_next;
   logic                                                    refreshed;
+  logic         [    INTERVAL_WIDTH-1:0]                   wake_threshold;
+  logic                                                    interval_short;
   logic                                                    per_bank_q;
   bank_t                                                   target;
   logic         [         NUM_BANKS-1:0]                   round_done;
@@ -131,7 +136,24 @@ module thb_refresh_pc
   end
 
   assign due = run && debt > 0;
-  assign due_next = due || (tick && debt == '0);
+
+  // The wake lets a PDX and its tXP pass before a debt of zero rises. The threshold follows the
+  // interval one cycle late, which the wake lead allows for. An interval shorter than the lead
+  // can take a pulled-in debt from -1 to 1 within it, so such a unit stays awake at any debt.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_threshold <= '1;
+      interval_short <= 1'b0;
+    end else if (interval > INTERVAL_WIDTH'(wake_lead)) begin
+      wake_threshold <= interval - INTERVAL_WIDTH'(wake_lead);
+      interval_short <= 1'b0;
+    end else begin
+      wake_threshold <= '0;
+      interval_short <= interval != INTERVAL_WIDTH'(wake_lead);
+    end
+  end
+
+  assign wake = due || (run && (interval_short || (debt == '0 && count >= wake_threshold)));
   assign urgent = debt >= limit;
   assign pull_ok = debt > -pull_in;
 
@@ -489,11 +511,33 @@ module thb_refresh_pc
   refsb_history :
   assert property (@(posedge clk) disable iff (!rst_n) run |-> history_wrong == '0);
 
+  // A shorter interval, or refresh enabled again, can bring a tick closer than the wake lead.
+  logic [INTERVAL_WIDTH-1:0] interval_prev;
+  logic                      interval_moved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interval_prev  <= '1;
+      interval_moved <= 1'b0;
+    end else begin
+      interval_prev  <= interval;
+      interval_moved <= (pd_window && interval_moved) || interval != interval_prev || !run;
+    end
+  end
+
   debt_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) raise |-> debt < limit);
 
   debt_within_pull_in :
   assert property (@(posedge clk) disable iff (!rst_n) lower |-> debt > -pull_in);
+
+  debt_clear_through_xs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xs_window |-> !run && debt == '0 && count == '0);
+
+  no_debt_due_in_power_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pd_window && raise && debt == '0 |-> interval_moved || interval != interval_prev);
 
   request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,28 +1,34 @@
 module thb_refresh_power
   import thb_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic         init_done,
-    input  thb_pwr_cfg_t cfg,
-    input  logic         shutdown,
-    input  logic         all_idle,
-    input  logic         units_busy,
-    input  logic         units_want,
-    input  logic         any_urgent,
-    input  logic         any_due,
-    input  logic         any_due_next,
-    output logic         req_valid,
-    output thb_row_cmd_e req_cmd,
-    output logic         req_pc,
-    input  logic         issued,
-    output logic         block_all,
-    output logic         allow_units,
-    output logic         flush,
-    output logic         clear_units,
-    output logic         freeze_units,
-    output thb_power_e   power,
-    output logic         shutdown_done
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 init_done,
+    input  thb_pwr_cfg_t                         cfg,
+    input  logic         [     TIMING_WIDTH-1:0] txp,
+    input  logic         [     TIMING_WIDTH-1:0] tcke,
+    input  logic         [LONG_TIMING_WIDTH-1:0] txs,
+    input  logic                                 shutdown,
+    input  logic                                 all_idle,
+    input  logic                                 units_busy,
+    input  logic                                 units_want,
+    input  logic                                 any_urgent,
+    input  logic                                 any_due,
+    input  logic                                 any_wake,
+    output logic                                 req_valid,
+    output thb_row_cmd_e                         req_cmd,
+    output logic                                 req_pc,
+    input  logic                                 issued,
+    output logic                                 block_all,
+    output logic                                 allow_units,
+    output logic                                 flush,
+    output logic                                 clear_units,
+    output logic         [     TIMING_WIDTH+1:0] wake_lead,
+    output logic                                 xs_window,
+    output logic                                 pd_window,
+    output logic                                 freeze_units,
+    output thb_power_e                           power,
+    output logic                                 shutdown_done
 );
 
   localparam int unsigned SETTLE_CYCLES = 2;
@@ -31,6 +37,13 @@ module thb_refresh_power
   // kept at shutdown only once the channel has stayed idle past that window.
   localparam int unsigned SHUTDOWN_WAIT_CYCLES = 4;
   localparam int unsigned WAIT_WIDTH = 3;
+
+  // Slots of wake lead beyond tCKE + tXP. They cover the two cycles from the wake to the PDX in
+  // the candidate register, the slot of the PDX and a wake threshold one cycle behind the interval.
+  localparam int unsigned WAKE_GUARD_SLOTS = 8;
+  localparam int unsigned LEAD_WIDTH = TIMING_WIDTH + 2;
+  localparam int unsigned HOLD_WIDTH = LONG_TIMING_WIDTH - 1;
+  localparam int unsigned EXIT_WIDTH = LONG_TIMING_WIDTH + 1;
 
   typedef enum logic [3:0] {
     PW_ACTIVE,
@@ -45,6 +58,7 @@ module thb_refresh_power
     PW_SRE,
     PW_SELF_REF,
     PW_SRX,
+    PW_SRX_HOLD,
     PW_DONE
   } state_e;
 
@@ -56,6 +70,8 @@ module thb_refresh_power
   logic   [SR_IDLE_WIDTH-1:0] idle_count;
   logic   [PD_IDLE_WIDTH-1:0] quiet_count;
   logic   [   WAIT_WIDTH-1:0] wait_count;
+  logic   [   HOLD_WIDTH-1:0] xs_cycles;
+  logic   [   HOLD_WIDTH-1:0] hold_count;
   logic                       pd_go;
   logic                       pd_abort;
   logic                       sr_idle_reached;
@@ -63,7 +79,6 @@ module thb_refresh_power
   logic                       sr_abort;
   logic                       sr_leave;
   logic                       close_abort;
-  logic                       sre_withdraw;
 
   // idle time
   always_ff @(posedge clk or negedge rst_n) begin
@@ -80,7 +95,7 @@ module thb_refresh_power
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quiet_count <= '0;
-    end else if (!all_idle || !init_done || any_due || units_busy) begin
+    end else if (!all_idle || !init_done || any_wake || units_busy) begin
       quiet_count <= '0;
     end else if (quiet_count != '1) begin
       quiet_count <= quiet_count + 1'b1;
@@ -90,12 +105,22 @@ module thb_refresh_power
   assign sr_idle_reached = cfg.sr_enable && idle_count >= cfg.sr_idle;
   assign sr_go = init_done && !shutdown && all_idle && (sr_idle_reached || cfg.sr_request);
   assign pd_go = init_done && !shutdown && all_idle && cfg.pd_enable && quiet_count >= cfg.pd_idle &&
-      !any_due_next && !units_busy && !units_want;
-  assign pd_abort = !all_idle || any_due_next || units_want || shutdown;
+      !any_wake && !units_busy && !units_want;
+  assign pd_abort = !all_idle || any_wake || units_want || shutdown;
   assign sr_abort = shutdown || !all_idle || (by_request && !cfg.sr_request);
   assign sr_leave = !all_idle || (!shutdown && by_request && !cfg.sr_request);
   assign close_abort = (to_self_ref && sr_abort) || any_urgent;
-  assign sre_withdraw = any_due || any_due_next;
+
+  // exit timings
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xs_cycles <= '0;
+      wake_lead <= '0;
+    end else begin
+      xs_cycles <= HOLD_WIDTH'(txs >> 1);
+      wake_lead <= LEAD_WIDTH'(txp) + LEAD_WIDTH'(tcke) + LEAD_WIDTH'(WAKE_GUARD_SLOTS);
+    end
+  end
 
   // power state machine
   // An entry is abandoned while a refresh is urgent and tried again later. A PDE or PREA that
@@ -116,7 +141,7 @@ module thb_refresh_power
           state_next = PW_PDE;
         end
       end
-      // A PDE that issues in the cycle a debt rises goes straight on to the PDX.
+      // A PDE that issues in the cycle a unit wakes goes straight on to the PDX.
       PW_PDE: begin
         if (issued) begin
           state_next = pd_abort ? PW_PDX : PW_POWER_DOWN;
@@ -125,7 +150,7 @@ module thb_refresh_power
         end
       end
       PW_POWER_DOWN: begin
-        if (!all_idle || any_due_next || shutdown || sr_go) begin
+        if (!all_idle || any_wake || shutdown || sr_go) begin
           state_next = PW_PDX;
         end
       end
@@ -169,13 +194,11 @@ module thb_refresh_power
           state_next = PW_SRE;
         end
       end
-      // A debt that rises while the SRE waits sends the entry back to refresh first. A request
-      // withdraws the SRE from the candidate register like a pull-in, so it never waits for tXS.
+      // A request withdraws the SRE from the candidate register like a pull-in, so it never waits
+      // for tXS. A debt that rises in the wait stays, because both debts restart after the SRX.
       PW_SRE: begin
         if (issued) begin
           state_next = PW_SELF_REF;
-        end else if (sre_withdraw) begin
-          state_next = PW_FLUSH;
         end else if (sr_abort) begin
           state_next = PW_ACTIVE;
         end
@@ -189,6 +212,11 @@ module thb_refresh_power
       end
       PW_SRX: begin
         if (issued) begin
+          state_next = PW_SRX_HOLD;
+        end
+      end
+      PW_SRX_HOLD: begin
+        if (hold_count <= HOLD_WIDTH'(1)) begin
           state_next = PW_ACTIVE;
         end
       end
@@ -220,6 +248,7 @@ module thb_refresh_power
       to_self_ref <= 1'b0;
       by_request  <= 1'b0;
       wait_count  <= '0;
+      hold_count  <= '0;
     end else begin
       case (state)
         PW_ACTIVE: begin
@@ -249,6 +278,13 @@ module thb_refresh_power
           if (!sr_leave && shutdown && wait_count != WAIT_WIDTH'(SHUTDOWN_WAIT_CYCLES)) begin
             wait_count <= wait_count + 1'b1;
           end
+        end
+        // The counters stay clear to the first cycle in which tXS has passed in both slots.
+        PW_SRX: begin
+          hold_count <= xs_cycles;
+        end
+        PW_SRX_HOLD: begin
+          hold_count <= hold_count - 1'b1;
         end
         default: begin
         end
@@ -291,7 +327,7 @@ module thb_refresh_power
         req_pc    = 1'b1;
       end
       PW_SRE: begin
-        req_valid = !sre_withdraw && !sr_abort;
+        req_valid = !sr_abort;
         req_cmd   = ROW_SRE;
       end
       PW_SRX:  req_cmd = ROW_SRX;
@@ -305,9 +341,32 @@ module thb_refresh_power
   assign allow_units = state inside {PW_ACTIVE, PW_PDX, PW_CLOSE_WAIT, PW_CLOSE_SETTLE, PW_PREA0,
       PW_PREA1, PW_FLUSH};
   assign flush = state == PW_FLUSH;
-  assign clear_units = state inside {PW_SELF_REF, PW_SRX};
+  assign clear_units = state inside {PW_SELF_REF, PW_SRX, PW_SRX_HOLD};
   assign freeze_units = state == PW_DONE;
   assign shutdown_done = state == PW_DONE;
+
+  // Exit windows for the refresh units' assertions, counted apart from the exit hold. The count
+  // is in slots from slot 1 of the exit's cycle, the later of the two slots it can take, and
+  // synthesis removes it with the assertions.
+  logic [EXIT_WIDTH-1:0] exit_slots;
+  logic                  exit_by_srx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_slots  <= EXIT_WIDTH'(1) << LONG_TIMING_WIDTH;
+      exit_by_srx <= 1'b0;
+    end else if (issued && req_cmd inside {ROW_PDX, ROW_SRX}) begin
+      exit_slots  <= EXIT_WIDTH'(1);
+      exit_by_srx <= req_cmd == ROW_SRX;
+    end else if (!exit_slots[LONG_TIMING_WIDTH]) begin
+      exit_slots <= exit_slots + EXIT_WIDTH'(2);
+    end
+  end
+
+  // A debt that rises after the PDX's window becomes positive once tXP has passed in both slots.
+  assign xs_window = exit_by_srx && exit_slots < EXIT_WIDTH'(txs);
+  assign pd_window = (state == PW_PDE && issued) || state inside {PW_POWER_DOWN, PW_PDX} ||
+      (!exit_by_srx && exit_slots + EXIT_WIDTH'(2) < EXIT_WIDTH'(txp));
 
 `ifndef SYNTHESIS
   entry_without_refresh :
@@ -326,7 +385,7 @@ module thb_refresh_power
 
   no_refresh_in_self_refresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state inside {PW_SRE, PW_SELF_REF, PW_SRX} |-> !units_busy);
+      state inside {PW_SRE, PW_SELF_REF, PW_SRX, PW_SRX_HOLD} |-> !units_busy);
 `endif
 
   // This check stands outside the simulation-only block and is written as an immediate assertion
