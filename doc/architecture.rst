@@ -486,6 +486,13 @@ act_hold_only_for_refsb        the ACT hold is high only while a per-bank unit
 act_hold_released              the ACT hold is low in the cycle after the REFSB
 act_held_for_refresh           no scheduler ACT issues while its pseudo-channel's
                                hold is high (top level)
+debt_clear_through_xs          both debts and counters stay at zero, and no debt
+                               rises, until tXS after an SRX has passed in both
+                               slots
+no_debt_due_in_power_down      no debt rises from zero between the PDE and the
+                               end of tXP after the PDX, unless the interval
+                               changed or refresh was off in that time or in the
+                               cycle before
 =============================  ====================================================
 
 The power manager (``thb_refresh_power``) withdraws a power command that has
@@ -495,6 +502,44 @@ PREAs of a self-refresh close and for the SRE. A request that arrives while the
 SRE waits for tRP or for the last refresh of the entry therefore never waits
 for SRE, SRX, tCKE and tXS, unless the SRE issues in the cycle in which the
 channel stops being idle or in the cycle before it.
+
+A debt that rises while the SRE waits does not withdraw it. The flush ends in
+the cycle c in which neither unit is busy and neither debt is positive, so the
+last refresh issued in c - 1 at the latest. The SRE enters the candidate
+register in c + 2 and issues in the first cycle from then that has a legal
+slot, which is at most E slots after the last PREA, REF or REFSB (E as in the
+register rule of the interface specification). It therefore issues by cycle
+c + max(2, ceil(E/2) - 1), and the debts can rise for at most max(E - 1, 4)
+slots. The register rule keeps them within ``POSTPONE`` over that time, and
+leaves U for an urgent refresh when a request withdraws the SRE, since the unit
+may start in the cycle after the withdrawal. An entry that went back to
+refresh at each rise would never end in per-bank mode at short intervals,
+where a rise comes sooner than tRFCSB after the last REFSB.
+
+After the SRX the units stay clear in the state ``PW_SRX_HOLD`` for
+floor(tXS/2) cycles, counted by a 9-bit counter that is loaded from a register
+holding floor(tXS/2). The counters start in the first cycle in which tXS has
+passed in both slots, whatever the SRX's slot. The timing engine holds every
+command for tXS, and tXS can exceed the interval (306 slots against 103 in
+per-bank mode at a rate of 2), so counting from the SRX would pass
+``POSTPONE`` before a refresh could issue.
+
+In power-down the counters keep running, and each unit wakes the power manager
+ahead of a debt rise. The power manager registers the lead L = tCKE + tXP + 8.
+Each unit registers a threshold, the interval less L or zero, and a flag for an
+interval below L, so that its wake is one compare of the counter with a flop,
+ANDed with the debt's zero flag, in every cycle. The wake replaces the debt
+rise of the next cycle in the PDE and PDX decisions and also clears the
+``PD_IDLE`` count. From the first wake cycle w the PDX is in the candidate
+register in w + 2 and issues in one of its slots, unless a PDE issued in w
+still holds it for tCKE, and the debt becomes positive no earlier than L - 1
+slots after slot 0 of w. tXP has then passed when the debt becomes positive if
+the guard of 8 slots is at least 6 - tCKE and at least 2, with 2 more for a
+threshold that is one cycle late after a change of the interval. With an
+interval below L a debt pulled in to -1 can become positive within L, so such a
+unit stays awake at any debt and power-down is not entered. A PDX at the first
+positive debt would leave no refresh possible for tXP, which some legal
+settings make longer than the interval.
 
 Register file and init sequencer
 --------------------------------

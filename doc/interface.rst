@@ -561,18 +561,37 @@ times the shortest interval. With the reference timing set and 16 banks the
 limit on tRFCSB is 1,543 slots at a rate of 2, above the largest value of the field, and
 with 8 banks at a rate of 4 it is 719 slots.
 
+When self-refresh is used, software must also keep max(E - 1, 4) + U at most
+``POSTPONE`` times the shortest interval, where E is the larger of tRP and tRFC
+in all-bank mode and the larger of tRP and tRFCSB in per-bank mode. The debts
+keep rising while the SRE waits for the last refresh or PREA of its entry (see
+`Power-down and self-refresh`_), for at most max(E - 1, 4) slots after the
+entry last found neither debt positive. A refresh that becomes urgent in that
+wait issues at most U slots after a request withdraws the SRE. With the
+reference timing set the sum is 654 slots in all-bank mode, below every
+interval the TEMP table can select. In per-bank mode it is 201 slots, so a
+shortest interval of 103 (16 banks at a rate of 2, 32 banks at a rate of 1,
+8 banks at a rate of 4) needs ``POSTPONE`` of 2 or more.
+
 Power-down and self-refresh
 ---------------------------
 
 The channel is idle when no AXI request is outstanding and no command or data
 transfer is in flight. With ``CTRL.PD_EN`` set, the channel enters power-down
-(PDE) after ``PD_IDLE`` consecutive idle cycles in which neither debt is
-positive. It leaves power-down (PDX) when a request arrives or a debt becomes
-positive. The interval counters are watched directly, so the PDX is offered in
-the first cycle of a positive debt. A PDE that has not issued is withdrawn for
-the same reasons, and a PDE that issues in the cycle a debt rises is followed
-at once by the PDX. Refresh can start while the PDX waits. Banks may stay open
-in power-down.
+(PDE) after ``PD_IDLE`` consecutive idle cycles in which neither pseudo-channel
+is awake. The interval counters keep running in power-down. While
+``CTRL.REF_EN`` is 1, a pseudo-channel is awake when its debt is positive, when
+its debt is zero and its interval counter is at or above the interval less L,
+and at any debt when the interval is below L, where L = tCKE + tXP + 8 slots.
+The comparison takes the interval of the previous cycle. The channel leaves
+power-down (PDX) when a request arrives or a pseudo-channel is awake, and the
+PDX is offered in the cycle after a pseudo-channel wakes, so tXP after the PDX
+has passed when the debt becomes positive. A PDE that has not issued is
+withdrawn for the same reasons, and a PDE that issues in the cycle a
+pseudo-channel wakes is followed at once by the PDX. A change of the TEMP code
+or of ``TEMP_RATE`` in power-down that brings the interval within L of the
+counter can still make a debt positive within tXP of the PDX. Refresh can
+start while the PDX waits. Banks may stay open in power-down.
 
 With ``CTRL.SR_EN`` set, the channel enters self-refresh after ``SR_IDLE``
 consecutive idle cycles. It also enters as soon as it is idle while
@@ -580,18 +599,18 @@ consecutive idle cycles. It also enters as soon as it is idle while
 SRE it closes every bank (PREA to both pseudo-channels) and issues refreshes
 until neither debt is positive. A refresh that becomes urgent during the close
 abandons the entry, and a PREA that has not issued is withdrawn. The entry is
-tried again once the channel is idle. An SRE that has not issued when a debt
-becomes positive is withdrawn, and the refreshes are issued before it is
-offered again. An SRE carried in the cycle in which a debt rises stands,
-because the device refreshes itself and both debts restart at zero on SRX. An
-SRE that has not issued when a request arrives, when ``SR_REQ`` is cleared
-after it caused the entry, or when ``cattrip`` rises, is withdrawn as well. The
+tried again once the channel is idle. A debt that rises while the SRE waits
+does not withdraw it, because the device refreshes itself and both debts
+restart at zero after the SRX. An SRE that has not issued when a request
+arrives, when ``SR_REQ`` is cleared after it caused the entry, or when
+``cattrip`` rises, is withdrawn. The
 channel then stays active, or after ``cattrip`` shuts down as given in
 `Catastrophic temperature`_. It leaves self-refresh (SRX) when a request
-arrives, or when ``SR_REQ`` is cleared if ``SR_REQ`` caused the entry. While in
-self-refresh the counters are held, and on SRX both debts and both counters
-restart at zero. If power-down is active when self-refresh is due, the channel
-leaves power-down first.
+arrives, or when ``SR_REQ`` is cleared if ``SR_REQ`` caused the entry. Both
+debts and both counters are held at zero from the cycle after the SRE to the
+cycle floor(tXS/2) + 1 after the SRX, the first in which tXS has passed in
+both slots, and they then run as after init. If power-down is active when
+self-refresh is due, the channel leaves power-down first.
 
 For this rule a read arrives with its AR handshake and a write with its first W
 handshake. The SRE can still appear on ``phy_req`` up to the second cycle after
