@@ -569,38 +569,72 @@ times the shortest interval. With the reference timing set and 16 banks the
 limit on tRFCSB is 1,543 slots at a rate of 2, above the largest value of the field, and
 with 8 banks at a rate of 4 it is 719 slots.
 
+When self-refresh is used, software must also keep max(E - 1, 4) + U at most
+``POSTPONE`` times the shortest interval, where E is the larger of tRP and tRFC
+in all-bank mode and the larger of tRP and tRFCSB in per-bank mode. The debts
+keep rising while the SRE waits for the last refresh or PREA of its entry (see
+`Power-down and self-refresh`_), for at most max(E - 1, 4) slots after the
+entry last found neither debt positive. A refresh that becomes urgent in that
+wait issues at most U slots after a request withdraws the SRE. With the
+reference timing set the sum is 654 slots in all-bank mode, below every
+interval the TEMP table can select. In per-bank mode it is 201 slots, so a
+shortest interval of 103 (16 banks at a rate of 2, 32 banks at a rate of 1,
+8 banks at a rate of 4) needs ``POSTPONE`` of 2 or more.
+
 Power-down and self-refresh
 ---------------------------
 
 The channel is idle when no AXI request is outstanding and no command or data
 transfer is in flight. Refresh commands do not end idleness. With
 ``CTRL.PD_EN`` set, the channel enters power-down (PDE) after ``PD_IDLE``
-consecutive idle cycles. The count of these cycles also restarts in every
-cycle in which a debt is positive or a refresh is in progress.
+consecutive idle cycles in which neither pseudo-channel is awake. The count of
+these cycles also restarts in every cycle in which a refresh is in progress.
 
-The channel leaves power-down (PDX) when a request arrives or a debt becomes
-positive. The interval counters are watched directly, so the PDX is offered in
-the first cycle of a positive debt. A PDE that has not issued is withdrawn for
-the same reasons, and a PDE that issues in the cycle a debt rises is followed
+The interval counters keep running in power-down. While ``CTRL.REF_EN`` is 1, a
+pseudo-channel is awake when its debt is positive, when its debt is zero and
+its interval counter is at or above the interval less L, and at any debt when
+the interval is below L, where L = tCKE + tXP + 8 slots. The comparison takes
+the interval of the previous cycle. The channel leaves power-down (PDX) when a
+request arrives or a pseudo-channel is awake, and the PDX is offered in the
+cycle after a pseudo-channel wakes, so tXP after the PDX has passed when the
+debt becomes positive. A PDE that has not issued is withdrawn for the same
+reasons, and a PDE that issues in the cycle a pseudo-channel wakes is followed
 at once by the PDX. Refresh can start while the PDX waits. Banks may stay open
 in power-down.
 
+A change of the TEMP code or of ``TEMP_RATE`` in power-down that brings the
+interval within L of the counter can still make a debt positive within tXP of
+the PDX. Where the interval can change while ``PD_EN`` is set, software must
+therefore keep U + L below the shortest interval that the TEMP table can
+select. With the reference timing set this sum is 377 slots in all-bank mode
+and 86 in per-bank mode with 16 banks.
+
 With ``CTRL.SR_EN`` set, the channel enters self-refresh after ``SR_IDLE``
 consecutive idle cycles. It also enters as soon as it is idle while
-``CTRL.SR_REQ`` is 1, whatever ``SR_EN``. Before
-SRE it closes every bank (PREA to both pseudo-channels) and issues refreshes
-until neither debt is positive. A refresh that becomes urgent during the close
-abandons the entry, and a PREA that has not issued is withdrawn. The entry is
-tried again once the channel is idle. An SRE that has not issued when a debt
-becomes positive is withdrawn, and the refreshes are issued before it is
-offered again. An SRE carried in the cycle in which a debt rises stands,
-because the device refreshes itself. An SRE that has not issued when a request
-arrives, when ``SR_REQ`` is cleared after it caused the entry, or when
-``cattrip`` rises, is withdrawn as well. The channel then stays active, or
-after ``cattrip`` shuts down as given in `Catastrophic temperature`_. It
-leaves self-refresh (SRX) when a request arrives, or when ``SR_REQ`` is cleared
-if ``SR_REQ`` caused the entry. If power-down is active when self-refresh is
-due, the channel leaves power-down first.
+``CTRL.SR_REQ`` is 1, whatever ``SR_EN``. Before SRE it closes every bank
+(PREA to both pseudo-channels) and, while ``CTRL.REF_EN`` is 1, issues
+refreshes until neither debt is positive. The entry starts no refresh after
+the first cycle in which neither debt is positive and no refresh is in
+progress, and the SRE is offered from then on. With ``REF_EN`` at 0 the entry
+issues no refresh. A refresh that becomes urgent during the close abandons the
+entry, and a PREA that has not issued is withdrawn. The entry is tried again
+once the channel is idle.
+
+A debt that rises while the SRE waits does not withdraw it, because the device
+refreshes itself and both debts restart at zero after the SRX. The register
+rule for self-refresh in `Refresh`_ keeps such a debt within ``POSTPONE``. An
+SRE that has not issued when a request arrives, when ``SR_REQ`` is cleared
+after it caused the entry, or when ``cattrip`` rises, is withdrawn. The channel
+then stays active, or after ``cattrip`` shuts down as given in `Catastrophic
+temperature`_. It leaves self-refresh (SRX) when a request arrives, or when
+``SR_REQ`` is cleared if ``SR_REQ`` caused the entry. If power-down is active
+when self-refresh is due, the channel leaves power-down first.
+
+Both debts and both interval counters are 0 from the cycle after the SRE
+appears on ``phy_req``, so ``STATUS.DEBT`` reads 0 in self-refresh. They stay
+at 0 after the SRX up to the first cycle in which tXS has passed in both slots
+whatever the slot of the SRX, which is cycle floor(tXS/2) + 1 after the SRX,
+and from that cycle they run as after init while ``REF_EN`` is 1.
 
 For this rule a read arrives with its AR handshake and a write with its first W
 handshake. The SRE can still appear on ``phy_req`` up to the second cycle after
@@ -626,10 +660,6 @@ per-bank mode) with it at 1. S is tCKE + tXS. With the reference timing set and
 refresh disabled the bounds are 30, 24 and 40 cycles when the SRE is withdrawn,
 and 180, 174 and 190 cycles when it appears.
 
-Both debts and both interval counters are 0 from the cycle after the SRE
-appears on ``phy_req`` until the SRX, so ``STATUS.DEBT`` reads 0 in
-self-refresh.
-
 Clearing ``PD_EN`` or ``SR_EN`` withdraws no entry that has begun. The PDE, or
 the close and the SRE of a self-refresh entry, still follows.
 
@@ -651,7 +681,11 @@ device. A request accepted in between completes in either way.
 
 Refresh continues while accepted requests drain. When nothing is outstanding
 the controller closes every bank (PREA to both pseudo-channels), stops issuing
-commands of any kind and sets ``STATUS.SHUT_DONE``. If the channel is in
+commands of any kind and sets ``STATUS.SHUT_DONE``. During the close a refresh
+starts only when it is urgent, and the urgency abandons the close until the
+refresh has issued. No refresh follows the last PREA of the close, and the
+debts and interval counters are held from then on, so the debt limits end
+there. If the channel is in
 power-down or self-refresh with accepted requests pending, it exits to drain
 them. If it is in self-refresh with nothing pending, it stays there and sets
 ``SHUT_DONE`` without issuing a command. If it is in power-down with nothing
