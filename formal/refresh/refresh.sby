@@ -2,8 +2,10 @@
 # range: tRAS, tCCD, tRTP, WL, tWR, tRP, tRFC and tRREFD of 2 or 3 slots, TREFI and tRFCSB
 # free, POSTPONE of 1 to 8, PULL_IN of 0 to 15, PD_IDLE and SR_IDLE of 0 to 3. Every TEMP_RATE
 # code is free and held, and gives an interval at or above a held floor that is larger than U.
-# In per-bank mode tRFCSB + 2 is at most (NUM_BANKS - 1) times the floor. The locked registers
-# and REF_EN are held, TEMP and the other live registers are free. Scheduler ACTs are free
+# In per-bank mode tRFCSB + 2 is at most (NUM_BANKS - 1) times the floor, and SR_EN and SR_REQ
+# stay 0 unless max(E - 1, 4) + U is at most POSTPONE times the floor (E the larger of tRP and
+# tRFC, or of tRP and tRFCSB in per-bank mode). The locked registers and REF_EN are held, TEMP
+# and the other live registers are free. Scheduler ACTs are free
 # in every cycle unless the unit's ACT hold stops them. A REFSB is granted only at tRREFD from
 # the last ACT or REFSB of its pseudo-channel and at tRFCSB from the last REFSB to its bank.
 #

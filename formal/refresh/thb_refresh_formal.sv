@@ -99,6 +99,10 @@ module thb_refresh_formal
   typedef logic [INTERVAL_WIDTH-1:0] interval_t;
   typedef logic [AGE_WIDTH-1:0] age_t;
 
+  localparam int unsigned SPAN_WIDTH = INTERVAL_WIDTH + 4;
+
+  typedef logic [SPAN_WIDTH-1:0] span_t;
+
   function automatic interval_t refresh_interval(
       input thb_rate_e rate, input logic [REFI_WIDTH-1:0] trefi, input logic per_bank);
     interval_t interval;
@@ -115,14 +119,17 @@ module thb_refresh_formal
     return interval;
   endfunction
 
-  bound_t                      close_wait;
-  bound_t                      refresh_wait;
-  bound_t                      own_wait_close;
-  bound_t                      own_wait_settle;
-  bound_t                      spacing_wait;
-  bound_t                      urgency_bound;
-  logic   [NUM_TEMP_CODES-1:0] floor_above;
-  age_t                        rfcsb_wait;
+  bound_t                         close_wait;
+  bound_t                         refresh_wait;
+  bound_t                         own_wait_close;
+  bound_t                         own_wait_settle;
+  bound_t                         spacing_wait;
+  bound_t                         urgency_bound;
+  interval_t                      entry_span;
+  interval_t                      entry_wait;
+  logic                           entry_fits;
+  logic      [NUM_TEMP_CODES-1:0] floor_above;
+  age_t                           rfcsb_wait;
 
   always_comb begin
     bound_t write_recovery;
@@ -145,6 +152,15 @@ module thb_refresh_formal
     own_wait_settle = (close_wait + bound_t'(rcfg.timing.trp) + bound_t'(1)) >> 1;
     spacing_wait = (bound_t'(rcfg.timing.trrefd) + bound_t'(2)) >> 1;
 
+    // slots that a debt can run on while the SRE waits after the last refresh of the entry
+    entry_span = interval_t'(rcfg.refresh.per_bank ? rcfg.timing.trfcsb : rcfg.timing.trfc);
+    if (interval_t'(rcfg.timing.trp) > entry_span) begin
+      entry_span = interval_t'(rcfg.timing.trp);
+    end
+    entry_wait = (entry_span > interval_t'(5)) ? entry_span - interval_t'(1) : interval_t'(4);
+    entry_fits = entry_wait + interval_t'(urgency_bound) <=
+        interval_t'(rcfg.refresh.postpone) * interval_floor;
+
     floor_above = '1;
     for (int code = 0; code < NUM_TEMP_CODES; code++) begin
       floor_above[code] = interval_floor <=
@@ -161,6 +177,7 @@ module thb_refresh_formal
       assume (interval_t'(rcfg.timing.trfcsb) + interval_t'(2) <= interval_t'(NB - 1) * interval_floor);
     end
     assume (rcfg.timing.trfcsb >= 2);
+    assume (entry_fits || (!rcfg.power.sr_enable && !rcfg.power.sr_request));
 
     // formal size
     assume (rcfg.timing.tras inside {[2 : 3]} && rcfg.timing.tccd inside {[2 : 3]});
@@ -237,6 +254,9 @@ module thb_refresh_formal
   logic          [     NUM_PC-1:0]                                            refsb_spaced;
   logic                                                                       refsb_cand;
   logic                                                                       sre_cand;
+  logic                                                                       sre_blocked;
+  logic                                                                       sre_due;
+  age_t                                                                       maint_age;
   logic          [     NUM_PC-1:0]                                            refsb_issue;
   logic          [     NUM_PC-1:0]                                            unit_tick;
   logic          [     NUM_PC-1:0]                                            unit_clear;
@@ -326,7 +346,32 @@ module thb_refresh_formal
   assign maint_issue = maint_cand.valid &&
       (!refsb_cand || (refsb_spaced[maint_cand.pc] &&
                        !bank_recent[maint_cand.pc][maint_cand.bank[1:0]])) &&
-      (!sre_cand || bank_recent == '0) && (grant_early || (bound_t'(cand_wait) >= grant_bound));
+      (!sre_cand || !sre_blocked) &&
+      (grant_early || (bound_t'(cand_wait) >= grant_bound) || sre_due);
+
+  // An SRE is allowed tRFCSB after every REFSB and is granted at the latest once its slot 1 is
+  // tRP after the last PRE or PREA, tRFC after the last REF and tRFCSB after the last REFSB.
+  always_comb begin
+    sre_blocked = 1'b0;
+    for (int p = 0; p < NUM_PC; p++) begin
+      for (int b = 0; b < NB; b++) begin
+        if (refsb_age[p][b] < (age_t'(rcfg.timing.trfcsb) + age_t'(1)) >> 1) begin
+          sre_blocked = 1'b1;
+        end
+      end
+    end
+    sre_due = sre_cand && maint_age >= age_t'((entry_span + interval_t'(1)) >> 1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      maint_age <= '1;
+    end else if (maint_issue && maint_cand.cmd inside {ROW_PRE, ROW_PREA, ROW_REF, ROW_REFSB}) begin
+      maint_age <= age_t'(1);
+    end else if (maint_age != '1) begin
+      maint_age <= maint_age + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !maint_cand.valid || maint_issue) begin
@@ -340,6 +385,8 @@ module thb_refresh_formal
   thb_row_cmd_e power_cmd;
   logic power_pc;
   logic power_sleep;
+  logic power_flush;
+  logic power_to_self_ref;
   interval_t unit_interval;
 
   thb_refresh_formal_unit u_unit (
@@ -384,7 +431,9 @@ module thb_refresh_formal
       .power_valid       (power_valid),
       .power_cmd         (power_cmd),
       .power_pc          (power_pc),
-      .power_sleep       (power_sleep)
+      .power_sleep       (power_sleep),
+      .power_flush       (power_flush),
+      .power_to_self_ref (power_to_self_ref)
   );
 
   // debt limits
@@ -410,20 +459,22 @@ module thb_refresh_formal
   // urgency bound U of the tick that made it urgent, and its interval counter has counted the
   // slots since that tick. A unit refreshes early only while the debt is above -PULL_IN. The
   // candidate belongs to the unit that owns it, and a close waits at most tCCD / 2 + 2 cycles.
-  logic [NUM_PC-1:0] urgent_late;
-  logic [NUM_PC-1:0] pull_in_late;
-  logic [NUM_PC-1:0] settle_long;
-  logic [NUM_PC-1:0] owner_stray;
-  logic [NUM_PC-1:0] target_done;
-  logic [NUM_PC-1:0] ready_long;
-  logic              ready_after_long;
-  logic              power_stray;
+  logic      [NUM_PC-1:0] urgent_late;
+  interval_t [NUM_PC-1:0] held_slots;
+  logic      [NUM_PC-1:0] pull_in_late;
+  logic      [NUM_PC-1:0] settle_long;
+  logic      [NUM_PC-1:0] owner_stray;
+  logic      [NUM_PC-1:0] target_done;
+  logic      [NUM_PC-1:0] ready_long;
+  logic                   ready_after_long;
+  logic                   power_stray;
 
   always_comb begin
     for (int p = 0; p < NUM_PC; p++) begin
       logic signed [DEBT_WIDTH:0] debt;
       debt = {stat.debt[p][DEBT_WIDTH-1], stat.debt[p]};
-      urgent_late[p] = at_limit[p] && unit_count[p] > interval_t'(urgency_bound);
+      urgent_late[p] = at_limit[p] &&
+          span_t'(unit_count[p]) > span_t'(urgency_bound) + span_t'(held_slots[p]);
       pull_in_late[p] = unit_busy[p] && debt <= -$signed({2'b00, rcfg.refresh.pull_in});
       settle_long[p] = unit_settle[p] > (rcfg.timing.tccd >> 1) + TIMING_WIDTH'(2);
       owner_stray[p] = maint_cand.valid && owner == 2'(p + 1) && unit_run[p]
@@ -449,10 +500,6 @@ module thb_refresh_formal
   // tick since, and those ticks are spaced by at least the interval floor. Every bank done in the
   // round, and the bank refreshed last, was refreshed after any owed bank. The unit's own tRFCSB
   // wait follows the history, and no bank is inside its tRFCSB when the debts restart.
-  localparam int unsigned SPAN_WIDTH = INTERVAL_WIDTH + 4;
-
-  typedef logic [SPAN_WIDTH-1:0] span_t;
-
   logic [NUM_PC-1:0] history_debt;
   logic [NUM_PC-1:0] history_spacing;
   logic [NUM_PC-1:0] history_order;
@@ -516,6 +563,100 @@ module thb_refresh_formal
     floor_wrong = unit_interval < interval_floor;
   end
 
+  // SRE wait, counted from the last cycle of the flush, in which neither debt was positive. The
+  // debts rise only by the ticks since then, and those ticks are spaced by the floor. The SRE
+  // enters the candidate two cycles after the flush, and the last close or refresh of the entry
+  // issued before the flush ended.
+  localparam int unsigned ENTRY_TICKS_WIDTH = 4;
+
+  age_t                                     entry_age;
+  logic [NUM_PC-1:0][ENTRY_TICKS_WIDTH-1:0] entry_ticks;
+  logic                                     sre_waiting;
+  logic [NUM_PC-1:0]                        entry_debt;
+  logic                                     entry_late;
+
+  assign sre_waiting = power_cmd == ROW_SRE;
+
+  always_ff @(posedge clk) begin
+    if (power_flush) begin
+      entry_age <= age_t'(1);
+    end else if (entry_age != '1) begin
+      entry_age <= entry_age + 1'b1;
+    end
+    for (int p = 0; p < NUM_PC; p++) begin
+      if (power_flush) begin
+        entry_ticks[p] <= ENTRY_TICKS_WIDTH'(unit_tick[p]);
+      end else if (unit_tick[p] && entry_ticks[p] != '1) begin
+        entry_ticks[p] <= entry_ticks[p] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    entry_debt = '0;
+    entry_late = 1'b0;
+    for (int p = 0; p < NUM_PC; p++) begin
+      for (int b = 0; b < NB; b++) begin
+        if (refsb_age[p][b] < maint_age) begin
+          entry_late = 1'b1;
+        end
+      end
+    end
+    if (sre_waiting) begin
+      for (int p = 0; p < NUM_PC; p++) begin
+        logic signed [DEBT_WIDTH+1:0] debt;
+        span_t                        spacing;
+        debt = {{2{stat.debt[p][DEBT_WIDTH-1]}}, stat.debt[p]};
+        if (unit_run[p] && debt > $signed({2'b00, entry_ticks[p]})) begin
+          entry_debt[p] = 1'b1;
+        end
+        if (entry_ticks[p] != '0) begin
+          spacing = span_t'(unit_count[p]) + span_t'(2) +
+              span_t'(entry_ticks[p] - 1'b1) * span_t'(interval_floor);
+          if (spacing > span_t'(entry_age) << 1) begin
+            entry_debt[p] = 1'b1;
+          end
+        end
+      end
+      if (maint_age <= entry_age || interval_t'(entry_age) << 1 > entry_wait ||
+          (entry_age > age_t'(2) &&
+           maint_age > age_t'((entry_span + interval_t'(1)) >> 1))) begin
+        entry_late = 1'b1;
+      end
+      if (entry_age == '0 || (entry_age == age_t'(1) && maint_cand.valid)) begin
+        entry_late = 1'b1;
+      end
+      if (entry_age >= age_t'(2) && !(maint_cand.valid && power_owned &&
+          maint_cand.cmd == ROW_SRE && (entry_age > age_t'(WAIT_WIDTH'('1)) + age_t'(2) ?
+          offer_wait == '1 : age_t'(offer_wait) == entry_age - age_t'(2)))) begin
+        entry_late = 1'b1;
+      end
+    end
+  end
+
+  // A unit that is urgent while the SRE waits cannot start until the SRE is withdrawn, so its
+  // urgency bound runs from then. The register rule for self-refresh leaves that delay within
+  // the floor.
+  logic [NUM_PC-1:0] held_wrong;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      if (!at_limit[p] || !unit_run[p]) begin
+        held_slots[p] <= '0;
+      end else if (sre_waiting && !maint_issue && held_slots[p] < interval_floor) begin
+        held_slots[p] <= held_slots[p] + interval_t'(2);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      held_wrong[p] = (sre_waiting && unit_run[p] && at_limit[p] && held_slots[p] != unit_count[p]) ||
+          (held_slots[p] != '0 &&
+           span_t'(held_slots[p]) + span_t'(urgency_bound) + span_t'(2) > span_t'(interval_floor));
+    end
+  end
+
   // In per-bank mode a bank is refreshed once in a round, so no REFSB goes to a bank already done.
   logic refsb_repeat;
 
@@ -542,10 +683,17 @@ module thb_refresh_formal
       check_history_target : assert (history_target == '0);
       check_history_clear : assert (history_clear == '0);
       check_floor : assert (!floor_wrong);
+      check_entry_rule :
+      assert ((!power_to_self_ref || entry_fits) &&
+              (power_to_self_ref || !(power_flush || sre_waiting || power_sleep)));
+      check_entry_debt : assert (entry_debt == '0);
+      check_entry_wait : assert (!entry_late);
+      check_entry_held : assert (held_wrong == '0);
 `endif
       cover_urgent : cover (at_limit[0] && !rcfg.refresh.per_bank);
       cover_urgent_per_bank : cover (at_limit[1] && rcfg.refresh.per_bank);
       cover_act_held : cover (act_request[0] && act_hold[0]);
+      cover_entry_debt : cover (sre_waiting && unit_run[0] && $signed(stat.debt[0]) > 0);
     end
   end
 
@@ -571,6 +719,10 @@ module thb_refresh_formal
   a_history :
   assert property (@(posedge clk) rst_n |-> (history_debt | history_spacing | history_order |
       history_counter | history_target | history_clear) == '0 && !floor_wrong);
+  a_entry :
+  assert property (@(posedge clk) rst_n |-> (!power_to_self_ref || entry_fits) &&
+      (power_to_self_ref || !(power_flush || sre_waiting || power_sleep)) && entry_debt == '0 &&
+      !entry_late && held_wrong == '0);
 `endif
 
 endmodule

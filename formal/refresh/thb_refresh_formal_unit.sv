@@ -42,7 +42,9 @@ module thb_refresh_formal_unit
     output logic power_valid,
     output thb_row_cmd_e power_cmd,
     output logic power_pc,
-    output logic power_sleep
+    output logic power_sleep,
+    output logic power_flush,
+    output logic power_to_self_ref
 );
 
   localparam thb_cfg_t CFG = '{NUM_BANKS: 4, QUEUE_DEPTH: 8, ROW_WIDTH: 14, AXI_ID_WIDTH: 8};
@@ -95,6 +97,8 @@ module thb_refresh_formal_unit
   assign power_cmd          = u_refresh.power_cmd;
   assign power_pc           = u_refresh.power_pc;
   assign power_sleep        = u_refresh.clear_units || u_refresh.power_cmd == ROW_SRE;
+  assign power_flush        = u_refresh.flush;
+  assign power_to_self_ref  = u_refresh.u_power.to_self_ref;
   assign ready_after_close  = u_refresh.ready_after_close;
   assign ready_after_settle = u_refresh.ready_after_settle;
   assign power_owned        = owner == '0;
