@@ -12,7 +12,10 @@ changes was built. Each was built as a directed test and run, and the row gives
 the outcome. Rows DR-27 to DR-30 come from a second review of the changed rules,
 made on the documents alone, and were handled in the same way. Row DR-31 came
 from a review of the per-bank round against the register rules and was handled
-in the same way, with a proof task added.
+in the same way, with a proof task added. Rows DR-32 to DR-37 come from a
+review, on the documents alone, of the self-refresh entry that a debt rise no
+longer withdraws, the counter hold through tXS, the power-down wake and the
+refresh that stops with ``REF_EN`` and the shutdown close.
 Test names are top-level tests of the testbench unless the row says otherwise.
 
 .. list-table::
@@ -482,3 +485,73 @@ Test names are top-level tests of the testbench unless the row says otherwise.
        ``refresh_prove_free``, REFSBs granted only at tRFCSB from the last
        REFSB to their bank) does not yet close its induction step, see the
        formal verification manual, section Results.
+   * - DR-32
+     - Per-bank mode, 16 banks, ``POSTPONE`` 1, tXP 110 (L = 123), TEMP code
+       0 at a rate of 0.5 (interval 414) and code 1 at a rate of 2 (103).
+       The channel is in power-down with both debts at 0 and the counters at
+       200, below the wake threshold of 291. The TEMP code changes to 1, the
+       counter passes 103 at once and the debt becomes 1 and urgent. The
+       REFSB cannot issue before tXP after the PDX, and the next rise comes
+       first, so the debt reaches 2.
+     - rule broken (debt limit)
+     - Register rule added to the interface specification (section
+       Power-down and self-refresh): where the interval can change while
+       ``PD_EN`` is set, U + L must be below the shortest interval. The
+       registers do not enforce it. The wake itself is unchanged.
+     - no test yet, listed in the README's known issues
+   * - DR-33
+     - ``REF_EN`` is cleared while a debt is positive, then ``SR_REQ`` is set
+       on an idle channel. Read literally, the entry issues refreshes until
+       neither debt is positive, which never happens while refresh is off.
+     - document error
+     - The design counts no debt while ``REF_EN`` is 0, so its entry issues no
+       refresh and the SRE follows the close. The interface specification now
+       says so, and that the counters run after the tXS hold only while
+       ``REF_EN`` is 1.
+     - ``test_sre_wait_requests`` runs entries with refresh off. No test
+       clears ``REF_EN`` while a debt is positive and then enters.
+   * - DR-34
+     - ``cattrip`` with nothing outstanding. After the last PREA of the close
+       no command issues, and the text did not say whether the debts keep
+       counting.
+     - document error
+     - The design holds the counters and debts once the channel has shut
+       down. The interface specification (section Catastrophic temperature)
+       now states that, and that a refresh starts during the close only when
+       urgent.
+     - ``test_shutdown_close_last``, the assertion ``no_refresh_once_stopped``
+   * - DR-35
+     - Closed paging, tWR 200, ``REF_EN`` 0, ``SR_REQ`` 1. A lone WRA is
+       followed by both PREAs of the entry, and the SRE waits for the
+       auto-precharge of the WRA and its tRP. A read whose handshake falls in
+       that wait gets its first RVALID more than 100 cycles after the
+       handshake, against the bound of 30 cycles of the SRE table, and in
+       per-bank mode the SRE's wait passes the max(E - 1, 4) slots of the
+       register rule for self-refresh.
+     - rule broken (latency bound)
+     - Not fixed. The bounds of the SRE table and of the register rule leave
+       out a pending auto-precharge. The debt stays within ``POSTPONE``,
+       because U contains the close and tRP. Listed in the README's known
+       issues.
+     - no test yet
+   * - DR-36
+     - All-bank mode, both debts at 1. PC0's REF issues in slot t and PC1's in
+       t + 2, and both debts rise at t + 4. The text allowed the entry either
+       to issue two more REFs or to offer the SRE.
+     - document error
+     - The interface specification now says that the entry starts no refresh
+       after the first cycle in which neither debt is positive and no refresh
+       is in progress, which is what the design does and what the register
+       rule for self-refresh counts from.
+     - ``test_self_refresh_abort``, ``test_sre_short_interval`` and the rules
+       checker's SRE wait check in every top-level test
+   * - DR-37
+     - tXS 306 and an SRX in slot 0 of cycle x. Every command is legal in both
+       slots of cycle x + 153, while the text gave cycle floor(tXS/2) + 1 =
+       x + 154 as the first such cycle.
+     - document error
+     - The text now gives cycle floor(tXS/2) + 1 as the first cycle in which
+       tXS has passed in both slots whatever the slot of the SRX, which is
+       what the design holds the counters to.
+     - ``test_refresh_exit_debt_self_refresh``, the assertion
+       ``debt_clear_through_xs``
