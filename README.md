@@ -39,7 +39,9 @@ reference flow is ASAP7 with the controller clock at 425 MHz and HBM CK at 850 M
   queued request and never to a bank inside its tRFCSB, and an urgent one holds back the ACTs of its pseudo-channel
   until it has issued. A pull-in or a
   self-refresh entry that has not issued gives way to an arriving request. A TEMP-driven rate table, power-down,
-  self-refresh and a catastrophic-temperature shutdown that drains, closes all pages and reports.
+  self-refresh and a catastrophic-temperature shutdown that drains, closes all pages and reports. Power-down is
+  left early enough that tXP has passed when a debt becomes positive, and the refresh counters stay clear through
+  tXS after self-refresh.
 - Two (72,64) SECDED codewords per 128-bit word on the DM pins, error logs, device parity logging and an interrupt.
 - Init sequencer for device reset, CKE, precharge and mode registers.
 - APB register port that answers after one wait state, with PREADY, PRDATA and PSLVERR from flops, so that no input
@@ -62,11 +64,11 @@ The test command is `make ci`, which runs `make lint`, `make elab`, `make test`,
 | `make test` | the unit benches and the top-level tests of `dv/tests.txt`, each top-level run from a random register state drawn from its seed, and the lane sequencer tests of `dv/lane/tests.txt` (`make lane-test`) |
 | `make coverage` | line and branch coverage of the controller RTL in Verilator over the default and low-end builds, and the test plan's cover points |
 | `make formal` | SymbiYosys proofs of the controller at 4 banks and 8-entry queues, and of the lane sequencer's scan port and arm key, with a time limit per task |
-| `make mutants` | the 30 drawn mutants of `dv/mutants/table.tsv`, each run against its test on a copy of the RTL, and the equivalence proofs of the rows that no test can catch |
+| `make mutants` | the 33 drawn mutants of `dv/mutants/table.tsv`, each run against its test on a copy of the RTL, and the equivalence proofs of the rows that no test can catch |
 | `make coverage-high` | the same coverage on the high-end build (outside CI) |
 | `make model` | the Murphi models of the per-line ordering protocol and the selection pipeline (outside CI) |
 | `make synth` | full-size synthesis for ASAP7 at the slow corner and 425 MHz (outside CI) |
-| `make pnr` | synthesis, a gate-level run, place and route of the whole controller at both corners, the report check, the equivalence of the routed netlist and the reset check from X (outside CI, about 80 minutes with 6 jobs on a loaded machine) |
+| `make pnr` | synthesis, a gate-level run, place and route of the whole controller at both corners, the report check, the equivalence of the routed netlist and the reset check from X (outside CI, 26 minutes with 6 jobs) |
 | `make lane-test-channels`, `make lane-coverage`, `make lane-mutants`, `make lane-synth`, `make lane-pnr` | the lane sequencer's flows at 3 to 7 channels, coverage, mutants, synthesis and layout (outside CI, see the lane sequencer's known issues) |
 
 The tool commands and versions are kept in `tools/`, described in `tools/README.rst`. The order, limits and
@@ -77,7 +79,8 @@ per-target times of a CI run are given in `doc/verification.rst`.
 The figures below are from the reference timing set of `doc/interface.rst` at the default parameters. The
 `make test` figures come from one `make ci JOBS=2` held to two cores, on revision b3a08d4, whose controller RTL is
 that of release 1.0 but for assertions and one flop that only an assertion reads. The `make pnr` and `make synth`
-figures come from one `make pnr` on the same revision, started from a clean build folder.
+figures come from one `make pnr` with 6 jobs, started from a clean build folder, on the RTL of revision 6dbb2a5,
+which is the RTL of this revision.
 
 | figure | measured | target | make target |
 | --- | --- | --- | --- |
@@ -93,14 +96,14 @@ figures come from one `make pnr` on the same revision, started from a clean buil
 | two reads to one write, reset watermarks, per-bank refresh | 75.6% | reported only | `make test` (`test_mixed_stream`) |
 | age cap bound L and response-time bound, stress with reads to lines that a pending read holds, 8 seeds over the parameter ends | 0 requests late | 0 | `make test` (`test_review_stress`) |
 | refresh debt with a per-bank round at the largest legal tRFCSB, 8, 16 and 32 banks | at most 1 against a POSTPONE of 1 | at most POSTPONE | `make test` (`test_dr31_refsb_round`) |
-| worst setup slack, slow corner, 2,353 ps, unbuffered netlist | -150 ps (41 endpoints, TNS -1,113 ps), in the refresh unit's close-time sum and the scheduler's precharge flags | 0 | `make pnr` (synthesis step) |
-| slack with the synthesis estimate of layout (wires, clock tree, buffers) | -49 ps | 235 ps (10% of the period) | `make pnr` (synthesis step) |
-| cells, area, registers | 375,900 cells, 58,696 um2, 59,856 registers, 29 register-file macros | | `make pnr` (synthesis step) |
+| worst setup slack, slow corner, 2,353 ps, unbuffered netlist | -63 ps (6 endpoints, TNS -163 ps), in the refresh unit's close-time sum and the path from the maintenance candidate into the scheduler's column pick | 0 | `make pnr` (synthesis step) |
+| slack with the synthesis estimate of layout (wires, clock tree, buffers) | -32 ps | 235 ps (10% of the period) | `make pnr` (synthesis step) |
+| cells, area, registers | 376,368 cells, 58,763 um2, 59,901 registers, 29 register-file macros | | `make pnr` (synthesis step) |
 | paths from an input port to an output port | 0 | 0 | `make pnr` (synthesis step) |
-| layout of the whole controller: cells, area, utilization | 424,681 cells, 63,423 um2, 53.8% | | `make pnr` |
-| setup WNS at the slow (WC) and fast (BC) corners, 2,353 ps | +505.2 ps and +1,011 ps, TNS 0 | 0 | `make pnr` |
-| hold WNS at WC and BC | +31.9 ps and +14.0 ps, TNS 0 | 0 | `make pnr` |
-| hold buffers inserted by layout | 5,174 (1,643 at the clock tree, 3,531 at global route) | | `make pnr` |
+| layout of the whole controller: cells, area, utilization | 423,737 cells, 63,010 um2, 53.4% | | `make pnr` |
+| setup WNS at the slow (WC) and fast (BC) corners, 2,353 ps | +412.2 ps and +1,023.8 ps, TNS 0 | 0 | `make pnr` |
+| hold WNS at WC and BC | +28.6 ps and +13.4 ps, TNS 0 | 0 | `make pnr` |
+| hold buffers inserted by layout | 2,824 (1,580 at the clock tree, 1,244 at global route) | | `make pnr` |
 | router DRC violations, unrouted nets, slew, capacitance and fanout violations | 0, 0, 0, 0 and 0 | 0 | `make pnr` |
 | routed netlist against the RTL, equivalence checker | equal | equal | `make pnr` |
 | `test_smoke_rw` on the synthesized netlist, control outputs known after reset from X (synthesized and routed), a netlist with its resets cut caught | passed, passed, passed, caught | pass | `make pnr` |
@@ -143,9 +146,10 @@ Each line is a failing check, a missed target, a weakness found by a probe or a 
 Controller:
 
 - Static timing at 425 MHz is not met by the unbuffered netlist (`make pnr`, synthesis step): the worst setup slack
-  is -150 ps on 41 endpoints, in the refresh unit's sum of the close time (three adds and two compares of timing
-  registers in one cycle) and the scheduler's precharge flags, and the layout estimate is -49 ps against a goal of
-  +235 ps. The routed layout meets the clock with +505 ps at the slow corner. Two rounds of fixes were made in
+  is -63 ps on 6 endpoints, in the refresh unit's sum of the close time (three adds and two compares of timing
+  registers in one cycle) and the path from the maintenance candidate into the scheduler's column pick, and the
+  layout estimate is -32 ps against a goal of +235 ps. The routed layout meets the clock with +412 ps at the slow
+  corner. Two rounds of fixes were made in
   earlier revisions, where the best figures were 0 failing endpoints and an estimate of +220 ps, and static slack
   moves by 70 to 100 ps between synthesis runs of nearly the same RTL.
 - Formal (`make formal`): the scheduler proof is bounded at 9 cycles. Its k-induction with the queue invariants
@@ -179,6 +183,15 @@ Controller:
 - `test_pre_ref_one_cycle` makes a single cycle with a PRE and a REF, so that cover point rests on one event.
 - Mutant m34 is waived (APB setup decode, equivalent only under the protocol). The rows proved equivalent are
   proved at the default parameters, and assertions are not part of those proofs.
+- Three register rules of the refresh manager are not enforced by the registers, and software must keep them
+  (`doc/interface.rst`, Refresh and Power-down and self-refresh): the self-refresh rule max(E - 1, 4) + U at most
+  POSTPONE times the shortest interval, which with the reference timing set in per-bank mode at an interval of
+  103 slots needs a POSTPONE of 2 or more, and U + L below the shortest interval where the TEMP interval can change
+  in power-down. No test sets a TEMP change in power-down against the second rule.
+- A self-refresh entry after an RDA or WRA can wait for its auto-precharge and tRP after the PREAs of the entry.
+  With a long tWR (200 slots in closed paging) a read that arrives in that wait exceeds the latency bound of the
+  SRE table, and in per-bank mode the wait exceeds the max(E - 1, 4) slots of the self-refresh rule. Found by
+  reviewing the documents, no test yet. The debt stays within POSTPONE, because U contains the close and tRP.
 - One cover point is waived: two refreshes in one cycle, which the refresh manager never offers. 34 RTL branches are
   not reached, each with its reason in `doc/verification.rst`. One of them, the saturation of the self-refresh
   idle count, needs 39 ms of idle time and is proved by the refresh proof instead.
