@@ -197,8 +197,9 @@ registers free in every cycle, except that ``refresh_prove_free`` also holds
 ``TEMP_RATE``. It keeps both interval rules of the interface specification
 through a held interval floor: every interval that the TEMP table gives is at
 or above the floor, U is below it and, in per-bank mode, tRFCSB + 2 is at most
-NUM_BANKS - 1 = 3 times it. The floor
-stands for the shortest interval. The debt depends on the intervals only
+NUM_BANKS - 1 = 3 times it. ``SR_EN`` and ``SR_REQ`` stay 0 unless the
+self-refresh rule holds, max(E - 1, 4) + U at most ``POSTPONE`` times the
+floor. The floor stands for the shortest interval. The debt depends on the intervals only
 through their lower bound, so any table whose intervals lie above the floor is
 covered, and TEMP still moves the unit between them in every cycle.
 
@@ -272,7 +273,9 @@ which with the register rule leaves the debt below ``POSTPONE``. The harness
 also checks that the unit's own tRFCSB counters follow the history, that a busy
 per-bank unit never targets a bank inside its tRFCSB and that no bank is inside
 it when the debts restart at the self-refresh exit. An SRE is granted only
-when no bank is inside its tRFCSB, as the command timing table requires.
+when no bank is inside its tRFCSB, as the command timing table requires, and it
+is granted at the latest ceil(E / 2) cycles after the last PRE, PREA, REF or
+REFSB, so that a debt that rises while the SRE waits is covered by the rule.
 
 The harness also stands for the scheduler ACTs of each pseudo-channel, as a
 free request in every cycle that issues unless the unit's ACT hold is high. A
@@ -389,7 +392,8 @@ its entry, and an unused ROB state code).
 The invariants that concern one unit alone are also concurrent assertions at
 the end of that unit, and run in every top-level test:
 
-=============================  ======================  =====================================assertion                      unit                    meaning
+=============================  ======================  ============================================
+assertion                      unit                    meaning
 =============================  ======================  ============================================
 ``pointers_match_count``       ``thb_fe_fifo``         pointers within the depth and apart by the
                                                        count

@@ -163,7 +163,8 @@ a request holds with its data until its               assertions
 acknowledge and falls in the cycle after it
 a request dropped without acknowledge was high for    check
 exactly the watchdog plus one cycle
-``remap`` changes only while no request is high      assertion
+``remap`` changes only while no request is            assertion
+high
 ``check_count`` and ``check_write`` stable under      assertion
 ``check_req``
 delay writes and checks only with                     check in the PHY model

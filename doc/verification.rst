@@ -149,6 +149,44 @@ test_dr31_refsb_round   per-bank refresh, ``POSTPONE`` 1,             no REFSB w
                         the next round
 ======================  ============================================  ==============================================
 
+The tests below check refresh stops, the power-state exits and ACTs of reads
+that arrive in close succession. Each failed on the RTL before the change that
+its row names in the interface specification, and each sweeps the moment that
+the case depends on.
+
+====================================  ===================================================  ===========================================
+test                                  stimulus                                             checks
+====================================  ===================================================  ===========================================
+test_ref_stop_candidate               200 points, each from its own reset, that clear      no REF or REFSB from the second cycle
+                                      ``REF_EN`` 0 to 39 cycles after init while a         after the ``CTRL`` write, and that a
+                                      refresh is almost always pending, in all-bank        refresh was allowed at most points
+                                      and per-bank mode, some with a lone request
+                                      just before the write
+test_shutdown_close_last              ``cattrip`` at 52 offsets around a debt rise,        a PREA to each pseudo-channel after
+                                      per-bank refresh due about every 52 cycles,          ``cattrip``, no command after the later
+                                      ``POSTPONE`` 8                                       one, ``SHUTDOWN`` and ``SHUT_DONE``
+test_sre_short_interval               per-bank refresh at an interval of 103 slots,        the SRE within the close, one tRFCSB
+                                      below tRFCSB, on 8, 16 and 32 banks, entries by      wait and the flush plus 16 cycles (SR_IDLE
+                                      ``SR_REQ`` at four phases of the debt rises and      and an interval more with ``SR_EN``), and
+                                      by ``SR_EN``                                         ``STATUS.POWER`` in self-refresh
+test_refresh_exit_debt_self_refresh   per-bank refresh, ``POSTPONE`` 1, tXS of 600 and `   `STATUS.DEBT`` and the checker's debt
+                                      450 slots against an interval of 285, three          within the limit, every urgent refresh
+                                      self-refresh rounds of different lengths             within U, refreshes after tXS
+test_refresh_exit_debt_power_down     per-bank refresh, ``POSTPONE`` 1, interval 142,      the same, and that power-down was entered
+                                      tXP of 255, 100 and 7 slots, ``PD_IDLE`` 4, 27
+                                      and 50 to move the entry phase
+test_act_back_to_back                 closed paging, refresh off, single-atom reads to     no late ACT by the earliest-slot rule of
+                                      other banks of one pseudo-channel, AR handshakes     the performance targets, every ACT matched
+                                      1, 2 and 3 cycles apart and in runs of three and     to its read, the gaps as intended
+                                      four, on both pseudo-channels, 56 groups
+====================================  ===================================================  ===========================================
+
+``test_self_refresh_abort`` accepts an SRE after a debt rise in its wait when it
+comes within max(E - 1, 4) slots of the rise, and ``test_power_down_abort``
+places the pending PDE around the cycle in which a pseudo-channel wakes and
+checks that tXP has passed at the rise. The rules checker accepts an SRE whose
+debts rose after the entry found neither debt positive, within the same wait.
+
 The stress test runs on eight seeds in ``dv/tests.txt``: seeds 1 to 4 on the
 default build, and one seed each with ``NUM_BANKS`` 8 and 32 and with
 ``QUEUE_DEPTH`` 16 and 64. The stimulus keeps the pending read and write lines
