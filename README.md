@@ -77,8 +77,8 @@ per-target times of a CI run are given in `doc/verification.rst`.
 ## Measured results
 
 The figures below are from the reference timing set of `doc/interface.rst` at the default parameters. The
-`make test` figures come from one `make ci JOBS=2` held to two cores, on revision b3a08d4, whose controller RTL is
-that of release 1.0 but for assertions and one flop that only an assertion reads. The `make pnr` and `make synth`
+`make test` figures come from the `make test` of one `.ci/run` with 8 jobs on a clean clone of revision a2817d9,
+whose RTL is that of this revision. The `make pnr` and `make synth`
 figures come from one `make pnr` with 6 jobs, started from a clean build folder, on the RTL of revision 6dbb2a5,
 which is the RTL of this revision.
 
@@ -89,6 +89,7 @@ which is the RTL of this revision.
 | the same at RL 57, the largest RL served at the full rate | 99.0% | at least 90% | `make test` (`test_read_rl_range`) |
 | random single-atom reads, adaptive paging | 0.395 ACT per CK | at least 0.38 | `make test` (`test_target_random_read`) |
 | ACTs later than the earliest legal slot, tFAW-bound and tRRD-bound patterns | 0 | 0 | `make test` (`test_target_act_earliest`) |
+| the same for reads whose AR handshakes are 1 to 3 cycles apart, both pseudo-channels | 0 | 0 | `make test` (`test_act_back_to_back`) |
 | idle read latency, open row, AR handshake to first R beat | 16 cycles | at most 18 | `make test` (`test_target_idle_latency`) |
 | the same to a closed bank | 22 cycles | reported only | `make test` (`test_target_idle_latency`) |
 | full-line write streaming, both pseudo-channels, per-bank refresh, non-ECC and ECC | 96.7% and 96.7% | at least 90% | `make test` (`test_write_streaming`, `test_write_streaming_ecc`) |
