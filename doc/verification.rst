@@ -465,31 +465,34 @@ No whole run on an idle 2-core machine has been made.
 Results
 -------
 
-The coverage figures come from one run of ``make coverage`` and one of
-``make coverage-high``, each with ``JOBS=2`` on a machine of 8 cores that other
-work loaded to a load average of 30 to 60. The default run was made after
-``test_timing_lowered_in_wait`` and ``test_cattrip_at_init_prea`` were added,
-and its 40 runs passed. The high-end run was made before the
+The default coverage figures and the mutant figures come from ``make
+coverage`` with ``JOBS=4`` and ``make mutants`` with ``JOBS=2``, run side by
+side on a clean clone of revision 63f9d46. The high-end figures come from one
+run of ``make coverage-high`` with ``JOBS=2`` on a machine of 8 cores that other
+work loaded to a load average of 30 to 60. The high-end run was made before the
 four tests ``test_ce_count_saturation``, ``test_pd_idle_max``,
 ``test_timing_unusual_orders`` and ``test_sr_request_during_refresh`` were
-added to its list. The mutant figures come from one run of ``make mutants``
-with ``JOBS=4`` on 4 cores of the same machine, under a load average of 16 to
-60.
+added to its list.
 
 =============================  ===================================================  ======================
 figure                         measured                                             make target
 =============================  ===================================================  ======================
-line coverage                  100% (1,017 of 1,017)                                ``make coverage``
-branch coverage                97.2% (1,182 of 1,216)                               ``make coverage``
+line coverage                  99.9% (1,067 of 1,068)                               ``make coverage``
+branch coverage                96.6% (1,234 of 1,278)                               ``make coverage``
 cover points                   241 of 242 hit, 1 waived                             ``make coverage``
-coverage wall time             1,207 s (builds 997 s, runs 210 s)                   ``make coverage``
+coverage wall time             922 s (builds 774 s, runs 148 s)                     ``make coverage``
 high-end line coverage         99.9% (839 of 840)                                   ``make coverage-high``
 high-end branch coverage       96.1% (969 of 1,008)                                 ``make coverage-high``
 high-end cover points          241 of 242 hit, 1 waived                             ``make coverage-high``
 high-end wall time             2,106 s (build 1,435 s, runs 671 s)                  ``make coverage-high``
-mutants                        30 rows, 23 killed, 6 proved equivalent, 1 waived    ``make mutants``
-mutant wall time               582 s                                                ``make mutants``
+mutants                        33 rows, 25 killed, 7 proved equivalent, 1 waived    ``make mutants``
+mutant wall time               784 s                                                ``make mutants``
 =============================  ===================================================  ======================
+
+Rows m02, m12 and m19 are the rows of the refresh and power manager, at the
+lines where their statements stand. m02 and m12 are killed, and m19, whose
+extra loop pass compares the pick with a request number that the arbiter never
+picks, is proved equivalent.
 
 Row m06 left the table when its line left the scheduler, and m34 was drawn in
 its place with a second seed. m34 is waived, because it changes the APB setup
@@ -508,9 +511,11 @@ proved equivalent again on the split scheduler and the retimed timing engine.
 Open items
 ----------
 
-Every RTL line is reached, and 34 branches are not. Of these, 33 cannot be
-reached or are not counted by the simulator, for the reasons given under
-Unreached lines and branches. The last one, the saturation of the
+On revision 63f9d46 one RTL line and 44 branches are not reached. The line
+and ten of the branches come from the changed refresh and power manager and
+have no test or reason yet. Of the other 34 branches, 33 cannot be reached or
+are not counted by the simulator, for the reasons given under Unreached lines
+and branches. The last one, the saturation of the
 self-refresh idle count, can be reached but takes 39 ms of idle time, so no
 test reaches it. Its hold is proved by the refresh proof instead. The tRFC and
 tRFCSB counters reach the arm of ``thb_timing_counter.sv`` line 59 only

@@ -108,11 +108,11 @@ which is the RTL of this revision.
 | router DRC violations, unrouted nets, slew, capacitance and fanout violations | 0, 0, 0, 0 and 0 | 0 | `make pnr` |
 | routed netlist against the RTL, equivalence checker | equal | equal | `make pnr` |
 | `test_smoke_rw` on the synthesized netlist, control outputs known after reset from X (synthesized and routed), a netlist with its resets cut caught | passed, passed, passed, caught | pass | `make pnr` |
-| RTL line and branch coverage, merged over the default and low-end builds, landed revision | 100% of lines (1,051 of 1,051), 96.5% of branches (1,224 of 1,268) | 90% | `make coverage` |
+| RTL line and branch coverage, merged over the default and low-end builds, revision 63f9d46 | 99.9% of lines (1,067 of 1,068), 96.6% of branches (1,234 of 1,278) | 90% | `make coverage` |
 | the same, high-end build | 99.9% of lines (839 of 840), 96.1% of branches (969 of 1,008) | 90% | `make coverage-high` |
-| test-plan cover points, landed revision | 241 of 242 hit, 1 waived | every point hit or waived | `make coverage` |
+| test-plan cover points, revision 63f9d46 | 241 of 242 hit, 1 waived | every point hit or waived | `make coverage` |
 | formal proofs of the controller | timing rules and tFAW by k-induction (k = 1), refresh debt and per-bank round by k-induction (k = 16, reference timings with tRFCSB free), at most once, own ID and order of the front end by k-induction (k = 1) at 8-entry buffers, scheduler bounded at 9 cycles, AXI response time bounded at 28, and a cover task for each harness | every task passes | `make formal` |
-| mutants, revision b3a08d4 | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived (deliberate test bugs on copies of the RTL) | at most two waived | `make mutants` |
+| mutants, revision 63f9d46 | 25 of 33 killed by their tests, 7 proved equivalent, 1 waived (deliberate test bugs on copies of the RTL) | at most two waived | `make mutants` |
 | `make -k ci JOBS=2`, held to two cores of a loaded 8-core machine, revision b3a08d4 | 108 minutes (per target in `doc/verification.rst`, Whole run) | half an hour | `make ci` |
 
 ## Lane repair and training sequencer
@@ -193,6 +193,10 @@ Controller:
   With a long tWR (200 slots in closed paging) a read that arrives in that wait exceeds the latency bound of the
   SRE table, and in per-bank mode the wait exceeds the max(E - 1, 4) slots of the self-refresh rule. Found by
   reviewing the documents, no test yet. The debt stays within POSTPONE, because U contains the close and tRP.
+- The coverage of revision 63f9d46 leaves 1 line and 44 branches unreached, against 0 lines and 34 branches on
+  release 1.0. The 34 have their reasons in `doc/verification.rst`, and the line and branches that the changed
+  refresh and power manager added to the list have no test or reason yet. Its test list does not yet hold the
+  tests of refresh stops and power-state exits.
 - One cover point is waived: two refreshes in one cycle, which the refresh manager never offers. 34 RTL branches are
   not reached, each with its reason in `doc/verification.rst`. One of them, the saturation of the self-refresh
   idle count, needs 39 ms of idle time and is proved by the refresh proof instead.
