@@ -512,7 +512,7 @@ Open items
 ----------
 
 On revision 63f9d46 one RTL line and 44 branches are not reached. The line
-and ten of the branches come from the changed refresh and power manager and
+and the ten branches more than on release 1.0 lie in RTL changed since, and
 have no test or reason yet. Of the other 34 branches, 33 cannot be reached or
 are not counted by the simulator, for the reasons given under Unreached lines
 and branches. The last one, the saturation of the

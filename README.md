@@ -194,8 +194,8 @@ Controller:
   SRE table, and in per-bank mode the wait exceeds the max(E - 1, 4) slots of the self-refresh rule. Found by
   reviewing the documents, no test yet. The debt stays within POSTPONE, because U contains the close and tRP.
 - The coverage of revision 63f9d46 leaves 1 line and 44 branches unreached, against 0 lines and 34 branches on
-  release 1.0. The 34 have their reasons in `doc/verification.rst`, and the line and branches that the changed
-  refresh and power manager added to the list have no test or reason yet. Its test list does not yet hold the
+  release 1.0 (`make coverage`). The 34 have their reasons in `doc/verification.rst`, and the line and the ten further branches, in RTL
+  changed since, have no test or reason yet. Its test list does not yet hold the
   tests of refresh stops and power-state exits.
 - One cover point is waived: two refreshes in one cycle, which the refresh manager never offers. 34 RTL branches are
   not reached, each with its reason in `doc/verification.rst`. One of them, the saturation of the self-refresh
