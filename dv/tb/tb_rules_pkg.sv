@@ -480,12 +480,17 @@ package tb_rules_pkg;
 
     // the debts may rise while the SRE waits for the last refresh or PREA of its entry, for at
     // most max(E - 1, 4) slots after the entry found neither debt positive
+    function longint sre_wait_slots();
+      longint span;
+      span = refresh_per_bank ? timing.trfcsb : timing.trfc;
+      if (timing.trp > span) span = timing.trp;
+      return (span - 1 > 4) ? span - 1 : 4;
+    endfunction
+
     function void sre_paid_up(longint slot, string text);
       longint wait_slots;
       if (!refresh_running || !refresh_enable) return;
-      wait_slots = refresh_per_bank ? timing.trfcsb : timing.trfc;
-      if (timing.trp > wait_slots) wait_slots = timing.trp;
-      wait_slots = (wait_slots - 1 > 4) ? wait_slots - 1 : 4;
+      wait_slots = sre_wait_slots();
       for (int pc = 0; pc < NUM_PC; pc++)
       rule(debt[pc] <= 0 || slot - last_paid <= wait_slots + 2, slot, text, $sformatf(
            "entry with refresh debt %0d on PC%0d, %0d slots after no debt was positive, wait at most %0d",

@@ -665,7 +665,6 @@ task test_self_refresh_abort();
   longint write_start;
   int delay;
   int close_delay;
-  int bank_close;
   int offsets[$];
   int withdrawn;
   int exited;
@@ -725,19 +724,16 @@ task test_self_refresh_abort();
   expect_true(withdrawn > 0 && exited > 0, $sformatf(
               "sweep missed the SRE: %0d requests before it, %0d after it", withdrawn, exited));
 
-  // urgent refreshes in the close: every positive debt is urgent, and SRX restarts the counters
+  // urgent refreshes in the close: every positive debt is urgent, and the counters restart once
+  // tXS has passed after the SRX
   default_settings();
   refresh_postpone = 1;
   refresh_pull_in  = 0;
   apply_reset(10);
   initialize();
   row_events.delete();
-  bank_close = timing.tccd + ((timing.trtp > timing.wl + 2 + timing.twr) ? timing.trtp :
-      timing.wl + 2 + timing.twr);
-  if (timing.tras > bank_close) bank_close = timing.tras;
-  urgency_limit = bank_close + timing.trp + timing.trfc + timing.tccd + 17;
-  sre_wait = (timing.trp > timing.trfc) ? timing.trp - 1 : timing.trfc - 1;
-  if (sre_wait < 4) sre_wait = 4;
+  urgency_limit = refresh_close_bound(1'b0);
+  sre_wait = int'(rules.sre_wait_slots());
   in_wait = 0;
   sr_request = 1'b1;
   reg_write(REG_CTRL, ctrl_value(1'b1, 1'b0));
