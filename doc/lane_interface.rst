@@ -687,7 +687,7 @@ for the step that precedes it in a full flow.
 ==============  ==============================  =========  ========================================
 step            op                              L          x
 ==============  ==============================  =========  ========================================
-HARD_READ       WIR, hard repair                Lw + 1     first op, or 4 after the previous channel
+HARD_READ       WIR, hard repair                Lw + 1     first op, or 4 after the previous channel (8 after its ``TRAIN_CFG.ONCE`` classing)
                 WDR capture                     Lr + 1     1
                 WIR, soft repair                Lw + 1     2
                 WDR update, zeros               Lr + 1     2
