@@ -1,22 +1,22 @@
 Taupe-HBMC design review
 ========================
 
-Each row below is a case that failed on an earlier form of the architecture,
-with the change that fixed it and the tests or runs that cover it. Rows DR-11
-to DR-14 settle cases that the architecture left open, and rows DR-15 to DR-18
-come from the Murphi models, whose counterexamples are described in the
-interface specification, section Model checking. Rows DR-19 to DR-26 come from
-the review of the exact age cap, the twelve staging lines, the withdrawn
-pull-ins, the bus turns and the response time, made after the RTL of those
-changes was built. Each was built as a directed test and run, and the row gives
-the outcome. Rows DR-27 to DR-30 come from a second review of the changed rules,
-made on the documents alone, and were handled in the same way. Row DR-31 came
-from a review of the per-bank round against the register rules and was handled
-in the same way, with a proof task added. Rows DR-32 to DR-37 come from a
-review, on the documents alone, of the self-refresh entry that a debt rise no
+Each row below, DR-35 excepted, is a case that failed on an earlier form of the
+architecture, with the change that fixed it and the tests or runs that cover
+it. Rows DR-11 to DR-14 settle cases that the architecture left open, and rows
+DR-15 to DR-18 come from the Murphi models, whose counterexamples are described
+in the interface specification, section Model checking. Rows DR-19 to DR-26
+come from the review of the exact age cap, the twelve staging lines, the
+withdrawn pull-ins, the bus turns and the response time, made after the RTL of
+those changes was built. Each was built as a directed test and run, and the row
+gives the outcome. Rows DR-27 to DR-30 come from a second review of the changed
+rules, made on the documents alone, and were handled in the same way. Row DR-31
+came from a review of the per-bank round against the register rules and was
+handled in the same way, with a proof task added. Rows DR-32 to DR-37 come from
+a review, on the documents alone, of the self-refresh entry that a debt rise no
 longer withdraws, the counter hold through tXS, the power-down wake and the
-refresh that stops with ``REF_EN`` and the shutdown close.
-Test names are top-level tests of the testbench unless the row says otherwise.
+refresh that stops with ``REF_EN`` and the shutdown close. Test names are
+top-level tests of the testbench unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -522,18 +522,19 @@ Test names are top-level tests of the testbench unless the row says otherwise.
      - ``test_shutdown_close_last``, the assertion ``no_refresh_once_stopped``
    * - DR-35
      - Closed paging, tWR 200, ``REF_EN`` 0, ``SR_REQ`` 1. A lone WRA is
-       followed by both PREAs of the entry, and the SRE waits for the
-       auto-precharge of the WRA and its tRP. A read whose handshake falls in
-       that wait gets its first RVALID more than 100 cycles after the
-       handshake, against the bound of 30 cycles of the SRE table, and in
-       per-bank mode the SRE's wait passes the max(E - 1, 4) slots of the
-       register rule for self-refresh.
-     - rule broken (latency bound)
-     - Not fixed. The bounds of the SRE table and of the register rule leave
-       out a pending auto-precharge. The debt stays within ``POSTPONE``,
-       because U contains the close and tRP. Listed in the README's known
-       issues.
-     - no test yet
+       followed by both PREAs of the entry. The review expected the SRE to
+       wait for the WRA's auto-precharge and its tRP after the PREAs, a read
+       in that wait to pass the SRE table, and in per-bank mode the SRE's
+       wait to pass the max(E - 1, 4) slots of the register rule for
+       self-refresh.
+     - none, the case does not occur
+     - The timing engine holds every PRE and PREA to a bank until its tRAS
+       and column-to-PRE waits have passed (architecture manual, section
+       Timing engine), which after an RDA or WRA is its precharge slot P. The
+       PREA to the pseudo-channel of the WRA therefore issues in P, and the
+       SRE follows the last PREA by tRP. A read in the SRE's wait meets the
+       SRE table.
+     - no test sets a long tWR or tRAS before an entry
    * - DR-36
      - All-bank mode, both debts at 1. PC0's REF issues in slot t and PC1's in
        t + 2, and both debts rise at t + 4. The text allowed the entry either

@@ -189,10 +189,6 @@ Controller:
   POSTPONE times the shortest interval, which with the reference timing set in per-bank mode at an interval of
   103 slots needs a POSTPONE of 2 or more, and U + L below the shortest interval where the TEMP interval can change
   in power-down. No test sets a TEMP change in power-down against the second rule.
-- A self-refresh entry after an RDA or WRA can wait for its auto-precharge and tRP after the PREAs of the entry.
-  With a long tWR (200 slots in closed paging) a read that arrives in that wait exceeds the latency bound of the
-  SRE table, and in per-bank mode the wait exceeds the max(E - 1, 4) slots of the self-refresh rule. Found by
-  reviewing the documents, no test yet. The debt stays within POSTPONE, because U contains the close and tRP.
 - The coverage of revision 63f9d46 leaves 1 line and 44 branches unreached, against 0 lines and 34 branches on
   release 1.0 (`make coverage`). The 34 have their reasons in `doc/verification.rst`, and the line and the ten further branches, in RTL
   changed since, have no test or reason yet. Its test list does not yet hold the
