@@ -469,8 +469,8 @@ package tb_rules_pkg;
       return base;
     endfunction
 
-    // power-down and self-refresh wait until neither debt is positive; an increment of the
-    // last cycle may not have reached the controller yet
+    // power-down waits until neither debt is positive; an increment of the last cycle may not
+    // have reached the controller yet
     function void refresh_paid_up(longint slot, string text);
       if (!refresh_running) return;
       for (int pc = 0; pc < NUM_PC; pc++)
